@@ -1,0 +1,279 @@
+==========================================
+Sternway-NoC Node Microarchitecture
+==========================================
+
+This document describes how the node is built: its units, the signals between
+them, the router pipeline and the storage. What is seen at the node's ports
+is specified in the interface datasheet, which takes precedence where the two
+differ.
+
+1. Units
+========
+
+The node is a set of modules with the prefix ``sw_``. Shared types and
+constants come from ``sw_pkg``, and every module includes the assertion macros
+of ``sw_assert.svh``.
+
+.. table:: Units
+
+   ===================  =====  ===========================================================
+   Module               Count  Function
+   ===================  =====  ===========================================================
+   sw_node              1      Node top, straps and external ports
+   sw_router            1      Seven-port router
+   sw_input_unit        7      VC buffers, VC state, wait age, credit return
+   sw_route_unit        1      Output selection and next-hop route masks
+   sw_route_fn          8      Routing function (seven in the router, one in the NI)
+   sw_vc_alloc          1      VC allocator
+   sw_sw_alloc          1      Switch allocator
+   sw_output_unit       7      Credit counters, output VC ownership, link register
+   sw_xbar              1      7×7 crossbar
+   sw_ni                1      Network interface (ingress, egress, throttle)
+   sw_regs              1      APB register block
+   sw_ctrl              1      Regulation controller, active at the root
+   sw_sideband          1      Drain AND tree, temperature maximum, state broadcast
+   sw_temp_filter       1      Temperature synchronizer and stability filter
+   sw_ram_2p            many   Flop-array RAM wrapper
+   sw_sync              many   Synchronizer wrapper
+   sw_reset_sync        1      Reset synchronizer of the mesh
+   sw_mesh              1      Reference mesh of MX×MY×MZ nodes
+   ===================  =====  ===========================================================
+
+2. Router pipeline
+==================
+
+2.1 Stages
+----------
+
+A flit crosses a router in three stages. The link register of the upstream
+router (or of the NI) is the only register between routers, and the wire
+delay of the link falls in stage 1.
+
+.. table:: Router stages
+
+   =====  ===========================================================================
+   Stage  Work
+   =====  ===========================================================================
+   1      The arriving flit is written into its VC buffer. Output selection is
+          computed for the head that will be at the front of each VC in the next
+          cycle and registered.
+   2      VC allocation and speculative switch allocation from registered state.
+          Grants update VC ownership, credit counters and crossbar selects, pop the
+          buffer and load the upstream credit register.
+   3      The granted slot is read, crosses the crossbar and is written into the
+          output link register. The route mask for the next router is computed for
+          the granted output and replaces the header's mask.
+   =====  ===========================================================================
+
+2.2 Selection candidates
+------------------------
+
+Which head is at the front of a VC in the next cycle depends on whether the
+current front leaves in this cycle's allocation. To keep allocation out of
+the selection path, the input unit offers two candidates per VC, one for
+"no flit leaves" and one for "one flit leaves", and the route unit registers a
+selection for each. In stage 2 the registered pop of the previous cycle picks
+one. Both candidates come from registers and the link input only.
+
+2.3 Credit loop
+---------------
+
+A credit spent at an upstream grant in cycle g returns to the counter at the
+end of cycle g+4 and can be spent again in cycle g+5. The downstream router
+loads its credit register in the cycle its flit wins the switch. The slot is
+read in the cycle after the grant, and the next flit for that slot arrives at
+least three cycles later.
+
+3. Unit boundaries
+==================
+
+Arrays indexed by port use ``[NUM_PORTS-1:0]`` with port numbers of
+``sw_port_e``, and arrays indexed by VC use ``[NUM_VCS-1:0]`` where
+``NUM_VCS = sw_pkg::num_vcs(THERMAL_EN)``. All arrays in ports are packed.
+"Registered" means driven directly from flops of the unit.
+
+3.1 sw_input_unit
+-----------------
+
+Parameters: ``NUM_VCS``.
+
+.. table:: sw_input_unit ports
+
+   ======================  ===  ==============================  ============================================================
+   Port                    Dir  Type                            Meaning
+   ======================  ===  ==============================  ============================================================
+   clk_i, rst_ni           in   logic
+   flit_i                  in   sw_flit_t                       Arriving flit (stage 1)
+   credit_o                out  sw_credit_t                     Registered credit for the flit granted in the previous cycle
+   vc_valid_o              out  [NUM_VCS-1:0]                   Front flit present (registered)
+   vc_head_o               out  [NUM_VCS-1:0]                   Front flit is a head (registered)
+   vc_tail_o               out  [NUM_VCS-1:0]                   Front flit is a tail (registered)
+   vc_owns_o               out  [NUM_VCS-1:0]                   Front packet owns an output VC (registered)
+   vc_out_port_o           out  sw_port_e [NUM_VCS-1:0]         Port of the owned output VC (registered)
+   vc_age_o                out  [NUM_VCS-1:0][AGE_W-1:0]        Cycles the front flit has waited, saturating (registered)
+   vc_empty_o              out  [NUM_VCS-1:0]                   Buffer empty (registered)
+   vc_popped_o             out  [NUM_VCS-1:0]                   A flit left the VC in the previous cycle (registered)
+   cand_keep_valid_o       out  [NUM_VCS-1:0]                   Next front is a head if no flit leaves this cycle
+   cand_keep_mask_o        out  sw_port_mask_t [NUM_VCS-1:0]    Its route mask
+   cand_pop_valid_o        out  [NUM_VCS-1:0]                   Next front is a head if one flit leaves this cycle
+   cand_pop_mask_o         out  sw_port_mask_t [NUM_VCS-1:0]    Its route mask
+   va_grant_i              in   [NUM_VCS-1:0]                   The front head of the VC was granted an output VC
+   va_port_i               in   sw_port_e [NUM_VCS-1:0]         Port of that output VC
+   sa_grant_i              in   logic                           One flit of sa_grant_vc_i leaves (stage 2)
+   sa_grant_vc_i           in   [VC_W-1:0]                      VC of the leaving flit
+   rd_flit_o               out  sw_flit_t                       Flit read in stage 3 for the previous cycle's grant
+   ======================  ===  ==============================  ============================================================
+
+A head's ownership is set by ``va_grant_i`` and cleared when its tail leaves.
+Every head keeps its own header with its buffer entry, so up to three packets
+can share one five-flit buffer. The candidate outputs depend only on registers
+and ``flit_i``.
+
+3.2 sw_route_fn
+---------------
+
+Parameters: ``NONMINIMAL_EN``. Combinational. Inputs ``cur_i`` (sw_coord_t)
+and ``header_i`` (sw_header_t), output ``mask_o`` (sw_port_mask_t), the
+routing function of the interface datasheet, section 4.
+
+3.3 sw_route_unit
+-----------------
+
+Parameters: ``NUM_VCS``, ``NONMINIMAL_EN``.
+
+.. table:: sw_route_unit ports
+
+   ======================  ===  ==============================================  =================================================
+   Port                    Dir  Type                                            Meaning
+   ======================  ===  ==============================================  =================================================
+   clk_i, rst_ni           in   logic
+   node_coord_i            in   sw_coord_t                                      This node
+   cand_keep_valid_i       in   [NUM_PORTS-1:0][NUM_VCS-1:0]                    From the input units
+   cand_keep_mask_i        in   sw_port_mask_t [NUM_PORTS-1:0][NUM_VCS-1:0]
+   cand_pop_valid_i        in   [NUM_PORTS-1:0][NUM_VCS-1:0]
+   cand_pop_mask_i         in   sw_port_mask_t [NUM_PORTS-1:0][NUM_VCS-1:0]
+   vc_popped_i             in   [NUM_PORTS-1:0][NUM_VCS-1:0]
+   out_credits_i           in   [NUM_PORTS-1:0][NUM_VCS-1:0][CREDIT_W-1:0]      Output credit counters (registered)
+   out_free_i              in   [NUM_PORTS-1:0][NUM_VCS-1:0]                    Output VC owned by no packet (registered)
+   sel_valid_o             out  [NUM_PORTS-1:0][NUM_VCS-1:0]                    Stage 2 selection of input VC (p, v) is valid
+   sel_port_o              out  sw_port_e [NUM_PORTS-1:0][NUM_VCS-1:0]          Selected output port
+   xb_header_i             in   sw_header_t [NUM_PORTS-1:0]                     Header crossing to output o in stage 3
+   next_mask_o             out  sw_port_mask_t [NUM_PORTS-1:0]                  Mask for the router beyond output o
+   ======================  ===  ==============================================  =================================================
+
+3.4 sw_vc_alloc
+---------------
+
+Parameters: ``NUM_VCS``. Output VC (o, v) may go only to input VCs numbered v.
+
+.. table:: sw_vc_alloc ports
+
+   ================  ===  ===========================================  ===============================================
+   Port              Dir  Type                                         Meaning
+   ================  ===  ===========================================  ===============================================
+   clk_i, rst_ni     in   logic
+   req_i             in   [NUM_PORTS-1:0][NUM_VCS-1:0]                 Head without an output VC, selection valid
+   req_port_i        in   sw_port_e [NUM_PORTS-1:0][NUM_VCS-1:0]       Selected output port
+   age_i             in   [NUM_PORTS-1:0][NUM_VCS-1:0][AGE_W-1:0]      Wait age
+   out_free_i        in   [NUM_PORTS-1:0][NUM_VCS-1:0]                 Output VC owned by no packet
+   out_credit_ok_i   in   [NUM_PORTS-1:0][NUM_VCS-1:0]                 Output VC has a credit
+   grant_o           out  [NUM_PORTS-1:0][NUM_VCS-1:0]                 Input VC (p, v) gets output VC (req_port, v)
+   ================  ===  ===========================================  ===============================================
+
+3.5 sw_sw_alloc
+---------------
+
+Parameters: ``NUM_VCS``.
+
+.. table:: sw_sw_alloc ports
+
+   ================  ===  ===========================================  =====================================================
+   Port              Dir  Type                                         Meaning
+   ================  ===  ===========================================  =====================================================
+   clk_i, rst_ni     in   logic
+   req_i             in   [NUM_PORTS-1:0][NUM_VCS-1:0]                 Switch request of input VC (p, v)
+   req_spec_i        in   [NUM_PORTS-1:0][NUM_VCS-1:0]                 Request is speculative (head without an output VC)
+   req_port_i        in   sw_port_e [NUM_PORTS-1:0][NUM_VCS-1:0]       Requested output port
+   age_i             in   [NUM_PORTS-1:0][NUM_VCS-1:0][AGE_W-1:0]      Wait age
+   va_grant_i        in   [NUM_PORTS-1:0][NUM_VCS-1:0]                 VC allocation result of the same cycle
+   in_grant_o        out  [NUM_PORTS-1:0]                              Input p sends a flit
+   in_grant_vc_o     out  [NUM_PORTS-1:0][VC_W-1:0]                    From this VC
+   out_grant_o       out  [NUM_PORTS-1:0]                              Output o receives a flit
+   out_grant_in_o    out  sw_port_e [NUM_PORTS-1:0]                    From this input port
+   out_grant_vc_o    out  [NUM_PORTS-1:0][VC_W-1:0]                    On this VC
+   ================  ===  ===========================================  =====================================================
+
+Grants are final: a speculative grant without the matching VC grant is
+dropped inside the allocator, and round-robin state moves on final grants
+only. A non-speculative request is only raised when the owned output VC has a
+credit.
+
+3.6 sw_router
+-------------
+
+Parameters: ``NUM_VCS``, ``NONMINIMAL_EN``. Ports ``clk_i``, ``rst_ni``,
+``node_coord_i``, ``flit_i``, ``credit_o``, ``flit_o``, ``credit_i`` (each
+``[NUM_PORTS-1:0]`` of sw_flit_t or sw_credit_t, port 6 toward the NI) and
+``idle_o`` (``[NUM_EPOCHS-1:0]``): every input VC of the set empty and every
+output credit counter of the set at five. The router holds the output units
+and the crossbar.
+
+3.7 sw_ni
+---------
+
+Parameters: ``MX``, ``MY``, ``MZ``, ``THERMAL_EN``, ``NONMINIMAL_EN``.
+
+.. table:: sw_ni ports
+
+   =====================  ===  ====================  ===============================================================
+   Port                   Dir  Type                  Meaning
+   =====================  ===  ====================  ===============================================================
+   clk_i, rst_ni          in   logic
+   node_coord_i           in   sw_coord_t
+   s_axis_*, m_axis_*          see datasheet         AXI4-Stream ports of the node
+   inj_flit_o             out  sw_flit_t             Registered flit toward the router's local input
+   inj_credit_i           in   sw_credit_t           Credits from the router's local input
+   ej_flit_i              in   sw_flit_t             Flit from the router's local output
+   ej_credit_o            out  sw_credit_t           Registered credit toward the router's local output
+   state_i                in   sw_state_word_t       Received state word
+   temp_i                 in   [TEMP_W-1:0]          Filtered temperature code of the node
+   idle_o                 out  [NUM_EPOCHS-1:0]      NI part of the idle flags
+   epoch_o                out  logic                 Adopted epoch
+   throttle_active_o      out  logic                 Injection is being limited
+   err_runt_o             out  logic                 One-cycle pulse per runt
+   err_long_o             out  logic                 One-cycle pulse per over-long packet
+   err_dest_o             out  logic                 One-cycle pulse per bad destination
+   =====================  ===  ====================  ===============================================================
+
+3.8 sw_sideband, sw_temp_filter, sw_ctrl and sw_regs
+----------------------------------------------------
+
+.. table:: Thermal unit ports
+
+   ===================  ==============  ===  ==========================  ============================================
+   Module               Port            Dir  Type                        Meaning
+   ===================  ==============  ===  ==========================  ============================================
+   sw_temp_filter       temp_code_i     in   [TEMP_W-1:0]                Asynchronous sensor code
+   sw_temp_filter       temp_o          out  [TEMP_W-1:0]                Filtered code (registered)
+   sw_sideband          node_coord_i    in   sw_coord_t
+   sw_sideband          sb_i, sb_o      in   sw_sb_link_t [NUM_DIRS-1:0]  Sideband links (sb_o registered)
+   sw_sideband          idle_i          in   [NUM_EPOCHS-1:0]            Node idle flags (registered in sw_node)
+   sw_sideband          temp_i          in   [TEMP_W-1:0]                Node code
+   sw_sideband          ctrl_state_i    in   sw_state_word_t             Controller word (root)
+   sw_sideband          state_o         out  sw_state_word_t             Received word (registered)
+   sw_sideband          root_idle_o     out  [NUM_EPOCHS-1:0]            Reduced idle flags (root, registered)
+   sw_sideband          root_temp_o     out  [TEMP_W-1:0]                Reduced maximum (root, registered)
+   sw_ctrl              is_root_i       in   logic                       Straps are (0,0,0)
+   sw_ctrl              cfg_i           in   sw_ctrl_cfg_t               From the register block
+   sw_ctrl              root_idle_i     in   [NUM_EPOCHS-1:0]
+   sw_ctrl              root_temp_i     in   [TEMP_W-1:0]
+   sw_ctrl              state_o         out  sw_state_word_t             Controller word (registered)
+   sw_ctrl              status_o        out  sw_ctrl_status_t
+   sw_ctrl              drain_stall_o   out  logic                       One-cycle pulse
+   sw_regs              APB ports            see datasheet
+   sw_regs              others               node status, NI events,     Connected by sw_node
+                                             cfg_o, status_i, irq_o
+   ===================  ==============  ===  ==========================  ============================================
+
+All four take ``clk_i`` and ``rst_ni``, and sw_sideband, sw_ctrl and sw_regs
+take ``MX``, ``MY`` and ``MZ``.
