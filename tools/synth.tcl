@@ -1,0 +1,47 @@
+# ============================================================================
+# synth.tcl : synthesis and timing of one block
+# ============================================================================
+# Arguments: top file_list sdc out_dir liberty_files...
+
+lassign $argv top file_list sdc out_dir
+set libs [lrange $argv 4 end]
+file mkdir $out_dir
+
+# Library
+read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {*}$libs
+
+# Design
+set sources {}
+set includes {}
+foreach line [split [read [open $file_list]] "\n"] {
+  set line [string trim $line]
+  if {$line eq "" || [string match "//*" $line] || [string match "#*" $line]} {
+    continue
+  }
+  if {[string match "+incdir+*" $line]} {
+    lappend includes [string range $line 8 end]
+  } else {
+    lappend sources $line
+  }
+}
+set include_args {}
+foreach dir $includes {
+  lappend include_args -include $dir
+}
+set_design_rules -same_polarity
+set_thread_count 8
+read_rtl -top $top {*}$include_args {*}$sources
+link_design $top
+read_sdc $sdc
+
+# Build
+synthesize -effort medium
+
+# Reports
+report_checks -path_count 10 -format full > $out_dir/timing_paths.rpt
+report_wns -max > $out_dir/wns.rpt
+report_tns -max > $out_dir/tns.rpt
+report_design_area > $out_dir/area.rpt
+report_cell_usage -flat > $out_dir/cells.rpt
+report_results > $out_dir/results.rpt
+write_verilog $out_dir/$top.v
