@@ -1,0 +1,291 @@
+#!/usr/bin/env python3
+# ============================================================================
+# mutants.py : draws, applies and runs one-line RTL faults
+# ============================================================================
+"""Planted-fault campaign over the RTL units.
+
+The faults are deliberate test bugs. Each one is applied to a copy of the
+repository under build/mutants/, never to the product sources.
+
+  draw   adds rows to mutants.csv: lines drawn with shuf from the units'
+         files, half in control logic, each given the first operator of a
+         fixed list that applies to it
+  run    applies each row to a copy and runs the test named in its row; the
+         fault is killed when that test fails
+"""
+
+import argparse
+import csv
+import hashlib
+import os
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = Path(__file__).resolve().parent / "mutants.csv"
+FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "in_ci"]
+
+# ----------------------------------------------------------------------------
+# Units and their files
+# ----------------------------------------------------------------------------
+UNITS = {
+    "input_unit": ["rtl/sw_input_unit.sv"],
+    "route_unit": ["rtl/sw_route_fn.sv", "rtl/sw_route_unit.sv"],
+    "vc_alloc": ["rtl/sw_vc_alloc.sv", "rtl/sw_age_arbiter.sv"],
+    "sw_alloc": ["rtl/sw_sw_alloc.sv"],
+    "output_unit": ["rtl/sw_output_unit.sv", "rtl/sw_xbar.sv", "rtl/sw_router.sv"],
+    "ni": ["rtl/sw_ni.sv", "rtl/sw_ni_ingress.sv", "rtl/sw_ni_egress.sv", "rtl/sw_ni_throttle.sv"],
+    "regs": ["rtl/sw_regs.sv"],
+    "ctrl": ["rtl/sw_ctrl.sv"],
+    "sideband": ["rtl/sw_sideband.sv", "rtl/sw_temp_filter.sv"],
+}
+
+# ----------------------------------------------------------------------------
+# Fault operators, tried in this order
+# ----------------------------------------------------------------------------
+OPERATORS = [
+    ("eq_to_ne", r"(?<![=!<>])==(?!=)", "!="),
+    ("ne_to_eq", r"!=(?!=)", "=="),
+    ("and_to_or", r"&&", "||"),
+    ("or_to_and", r"\|\|", "&&"),
+    ("lt_to_le", r"(?<![<\-])<(?![<=])", "<="),
+    ("gt_to_ge", r"(?<![>\-=])>(?![>=])", ">="),
+    ("plus_to_minus", r"\+ *1\b", "- 1"),
+    ("minus_to_plus", r"- *1\b", "+ 1"),
+    ("one_to_zero", r"1'b1", "1'b0"),
+    ("zero_to_one", r"1'b0", "1'b1"),
+    ("drop_not", r"!(?=[\w(])", ""),
+    ("drop_invert", r"~(?=[\w(])", ""),
+    ("bitand_to_or", r"(?<![&])&(?![&])", "|"),
+    ("hold_register", r"(\b\w+_q\b)(\s*<=\s*)[^;]+;", r"\1\2\1;"),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|else|case)\b|==|!=|&&|\|\||valid|grant|credit|count|state|ptr|owns|req|idle|"
+    r"epoch|drained|tail|head|ready|busy|pending|age|throttle|token|sel"
+)
+SKIP = re.compile(
+    r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|logic|"
+    r"function|endfunction|end\b|begin\b|assert|assume|cover|\)|\(|generate|endgenerate|genvar|"
+    r"always_ff|always_comb|default:)"
+)
+
+
+def eligible_lines(path):
+    """Code lines outside assertions that some operator can change."""
+    lines = (ROOT / path).read_text().splitlines()
+    in_assertions = False
+    out = []
+    for number, text in enumerate(lines, start=1):
+        stripped = text.strip()
+        if "SW_ASSERT" in stripped or "SW_ASSUME" in stripped or "SW_COVER" in stripped:
+            continue
+        if re.match(r"//\s*-+\s*$", stripped):
+            continue
+        if re.match(r"//\s*Assertions", stripped):
+            in_assertions = True
+        if in_assertions or not stripped or SKIP.match(text):
+            continue
+        code = stripped.split("//")[0]
+        if any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
+            out.append((number, text))
+    return out
+
+
+def mutate(text, seed_index):
+    """First operator of the list, rotated by the row's index, that applies."""
+    code, _, comment = text.partition("//")
+    count = len(OPERATORS)
+    for offset in range(count):
+        name, pattern, replacement = OPERATORS[(seed_index + offset) % count]
+        new_code, hits = re.subn(pattern, replacement, code, count=1)
+        if hits and new_code != code:
+            return name, new_code + ("//" + comment if comment else "")
+    return None, None
+
+
+def shuf(items, seed):
+    """Order items with shuf, its random source a hash chain of the seed."""
+    source = ROOT / "build" / "mutants" / f"random_source_{seed}.bin"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    block = seed.encode()
+    stream = bytearray()
+    while len(stream) < 1 << 16:
+        block = hashlib.sha256(block).digest()
+        stream += block
+    source.write_bytes(bytes(stream))
+    result = subprocess.run(
+        ["shuf", f"--random-source={source}"],
+        input="\n".join(items) + "\n",
+        capture_output=True,
+        text=True,
+        check=True,
+    )
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    with TABLE.open() as handle:
+        return list(csv.DictReader(handle))
+
+
+def write_table(rows):
+    with TABLE.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS)
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+# ----------------------------------------------------------------------------
+# draw
+# ----------------------------------------------------------------------------
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    units = args.units.split(",") if args.units else list(UNITS)
+    pools = {"control": [], "data": []}
+    for unit in units:
+        for path in UNITS[unit]:
+            if not (ROOT / path).exists():
+                sys.exit(f"draw: {path} of unit {unit} does not exist")
+            for number, text in eligible_lines(path):
+                if (path, str(number)) in taken:
+                    continue
+                kind = "control" if CONTROL_WORDS.search(text.split("//")[0]) else "data"
+                pools[kind].append(f"{unit}|{path}|{number}")
+
+    next_id = 1 + max((int(row["id"]) for row in rows), default=0)
+    wanted = {"control": args.count // 2, "data": args.count - args.count // 2}
+    for kind in ("control", "data"):
+        picked = 0
+        for entry in shuf(pools[kind], args.seed):
+            if picked == wanted[kind]:
+                break
+            unit, path, number = entry.split("|")
+            text = (ROOT / path).read_text().splitlines()[int(number) - 1]
+            operator, new = mutate(text, next_id)
+            if operator is None:
+                continue
+            rows.append(
+                {
+                    "id": str(next_id),
+                    "unit": unit,
+                    "file": path,
+                    "line": number,
+                    "kind": kind,
+                    "operator": operator,
+                    "old": text.strip(),
+                    "new": new.strip(),
+                    "test": args.test_for.get(unit, ""),
+                    "in_ci": "no",
+                }
+            )
+            next_id += 1
+            picked += 1
+        if picked < wanted[kind]:
+            print(f"draw: only {picked} {kind} lines could be drawn")
+    write_table(rows)
+    print(f"draw: table has {len(rows)} rows")
+
+
+# ----------------------------------------------------------------------------
+# run
+# ----------------------------------------------------------------------------
+def run_one(row, keep):
+    work = ROOT / "build" / "mutants" / f"m{int(row['id']):03d}"
+    if work.exists():
+        shutil.rmtree(work)
+    shutil.copytree(
+        ROOT,
+        work,
+        ignore=shutil.ignore_patterns(".git", "build", "__pycache__", "sim_build*"),
+    )
+    target = work / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row, "line gone", ""
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+
+    log = work / "mutant.log"
+    build = subprocess.run(
+        "verilator --lint-only -Wno-fatal -Wno-lint -Wno-style --top-module sw_mesh -f rtl/sw_mesh.f",
+        shell=True,
+        cwd=work,
+        capture_output=True,
+        text=True,
+    )
+    if build.returncode != 0:
+        log.write_text(build.stdout + build.stderr)
+        return row, "does not build", str(log.relative_to(ROOT))
+
+    command = f"make -C dv test {row['test']}"
+    with log.open("w") as handle:
+        result = subprocess.run(
+            command, shell=True, cwd=work, stdout=handle, stderr=subprocess.STDOUT
+        )
+    if result.returncode != 0:
+        outcome = "killed"
+    else:
+        outcome = "survived"
+    if not keep and outcome == "killed":
+        shutil.rmtree(work, ignore_errors=True)
+    return row, outcome, str(log.relative_to(ROOT))
+
+
+def run(args):
+    rows = read_table()
+    if args.ci:
+        rows = [row for row in rows if row["in_ci"] == "yes"]
+    if args.ids:
+        wanted = set(args.ids.split(","))
+        rows = [row for row in rows if row["id"] in wanted]
+    if not rows:
+        sys.exit("run: no rows selected")
+    missing = [row["id"] for row in rows if not row["test"]]
+    if missing:
+        sys.exit(f"run: rows without a test: {','.join(missing)}")
+
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda row: run_one(row, args.keep), rows))
+
+    survived = 0
+    for row, outcome, log in results:
+        print(f"mutant {row['id']:>3} {row['unit']:<12} {row['operator']:<14} {outcome:<15} {log}")
+        if outcome != "killed":
+            survived += 1
+    killed = len(results) - survived
+    print(f"mutants: {killed} killed, {survived} not killed of {len(results)}")
+    return 0 if survived == 0 else 1
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--seed", default="sternway")
+    draw_parser.add_argument("--units", default="")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("--ci", action="store_true")
+    run_parser.add_argument("--ids", default="")
+    run_parser.add_argument("--keep", action="store_true")
+    args = parser.parse_args()
+    if args.command == "draw":
+        args.test_for = {}
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
