@@ -1,5 +1,5 @@
 // ============================================================================
-// verilator.vlt : Verilator lint waivers
+// lint/verilator.vlt : lint waivers
 // ============================================================================
 
 `verilator_config
@@ -9,5 +9,5 @@ lint_off -rule UNUSEDPARAM -file "*/sw_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/sw_pkg.sv"
 
 // The assertion macros sample the asynchronous reset in disable iff, which
-// Verilator reports as a reset used both ways
+// the linter reports as a reset used both ways
 lint_off -rule SYNCASYNCNET
