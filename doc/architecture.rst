@@ -23,7 +23,7 @@ of ``sw_assert.svh``.
    sw_router            1      Seven-port router
    sw_input_unit        7      VC buffers, VC state, wait age, credit return
    sw_route_unit        1      Output selection and next-hop route masks
-   sw_route_fn          8      Routing function (seven in the router, one in the NI)
+   sw_route_fn          7      Routing function (six in the router, one in the NI)
    sw_vc_alloc          1      VC allocator
    sw_sw_alloc          1      Switch allocator
    sw_output_unit       7      Credit counters, output VC ownership, link register

@@ -229,6 +229,10 @@ runs on the primed values, and the primed ports it returns are mapped back.
    3       0°     (x, y)        E     W     N     S
    ======  =====  ============  ====  ====  ====  ====
 
+Angles are clockwise rotations of the model seen from +z, so at 90° the
+model's East points South. A rotation about the origin keeps the parity of
+every coordinate.
+
 The unrotated algorithm, with e0 = D'x - C'x and e1 = D'y - C'y, where
 "odd" means an odd coordinate value (the parity of -v equals that of v):
 
