@@ -29,6 +29,10 @@ module sw_ram_2p #(
 
   assign rd_data_o = mem_q[rd_addr_i];
 
+  // The reset only serves the assertions
+  logic unused_reset;
+  assign unused_reset = rst_ni;
+
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
