@@ -26,6 +26,7 @@ of ``sw_assert.svh``.
    sw_route_fn          7      Routing function (six in the router, one in the NI)
    sw_vc_alloc          1      VC allocator
    sw_sw_alloc          1      Switch allocator
+   sw_age_arbiter       many   Age and round-robin arbiter of both allocators
    sw_output_unit       7      Credit counters, output VC ownership, link register
    sw_xbar              1      7×7 crossbar
    sw_ni                1      Network interface (ingress, egress, throttle)
@@ -204,7 +205,8 @@ Parameters: ``NUM_VCS``.
    ================  ===  ===========================================  =====================================================
 
 Grants are final: a speculative grant without the matching VC grant is
-dropped inside the allocator, and round-robin state moves on final grants
+dropped inside the allocator. The VC and input-port outputs are meaningful only
+while their grant bit is high, and round-robin state moves on final grants
 only. A non-speculative request is only raised when the owned output VC has a
 credit.
 
