@@ -204,10 +204,10 @@ Parameters: ``NUM_VCS``.
    out_grant_vc_o    out  [NUM_PORTS-1:0][VC_W-1:0]                    On this VC
    ================  ===  ===========================================  =====================================================
 
-Grants are final: a speculative grant without the matching VC grant is
-dropped inside the allocator. The VC and input-port outputs are meaningful only
-while their grant bit is high, and round-robin state moves on final grants
-only. A non-speculative request is only raised when the owned output VC has a
+Grants are final, because a speculative grant without the matching VC grant
+is dropped inside the allocator. Round-robin state moves on final grants only.
+The VC and input-port outputs are meaningful only while their grant bit is
+high. A non-speculative request is raised only when the owned output VC has a
 credit.
 
 3.6 sw_router
