@@ -402,7 +402,9 @@ The register block is an APB4 slave with zero wait states.
 
 PSLVERR is raised, and the access has no effect, for an unmapped address, a
 write to a read-only register, a write with any PSTRB bit low, and a refused
-write (section 10). Reads of unmapped addresses return zero.
+write (section 10). Reads of unmapped addresses return zero. The address is
+decoded in the setup phase, so a read returns the register value of the setup
+cycle. An access phase that follows no setup phase is ignored.
 
 8. Sideband and thermal regulation
 ==================================
@@ -497,8 +499,11 @@ the table below, where the current state is the last applied one.
    Any                           otherwise      Unchanged
    ============================  =============  ================================================
 
-Every routing change writes mode and L_th and flips the epoch in the same
-cycle. A change computed while the previous one is unconfirmed is held. Only
+The first sample is taken SAMPLE_PERIOD cycles after reset, and later ones
+every SAMPLE_PERIOD cycles while CTRL.ENABLE is set. Every routing change writes
+mode and L_th and flips the epoch in the same cycle. A change counts as
+unconfirmed from its flip until drained is set, and also in the cycle in which a
+held change is applied. A change computed while the previous one is unconfirmed is held. Only
 the latest held change is kept, and it is applied in the cycle after the drain
 is confirmed, or dropped if it equals the current state. The throttle flag
 changes without a flip. A sample above T_L takes precedence over one below T_S.
@@ -541,13 +546,17 @@ accepted and ignored. A C header with the same map is in ``include``.
    0x030   CTRL_STATUS      RO      0 mode, 3:1 L_th, 4 epoch, 5 drained, 6 throttle,
                                     7 change held, 8 drain stall, 25:16 last sampled maximum
    0x034   STATE_CHANGES    RO      Routing changes applied, saturating
-   0x038   DRAIN_CYCLES     RO      Cycles from the last flip to its confirmation
+   0x038   DRAIN_CYCLES     RO      Cycles from the first cycle of the last flip's new
+                                    epoch to the first cycle with drained set
    0x03C   TEMP_MAX         RO      9:0 current global maximum at the root
    ======  ===============  ======  =========================================================
 
 The following writes are refused with PSLVERR and leave the register
 unchanged: THRESH with T_S ≥ T_L, SAMPLE_PERIOD of zero, and THROTTLE_FLOOR of
 zero.
+
+CTRL_STATUS.drain stall is set with the DRAIN_STALL event and cleared by the
+next sample below T_S.
 
 The interrupt output ``irq_o`` is high while any bit is set in both
 IRQ_STATUS and IRQ_ENABLE. RUNT, LONG and DEST are set by ingress errors,
