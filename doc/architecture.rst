@@ -252,30 +252,40 @@ Parameters: ``MX``, ``MY``, ``MZ``, ``THERMAL_EN``, ``NONMINIMAL_EN``.
 
 .. table:: Thermal unit ports
 
-   ===================  ==============  ===  ==========================  ============================================
-   Module               Port            Dir  Type                        Meaning
-   ===================  ==============  ===  ==========================  ============================================
-   sw_temp_filter       temp_code_i     in   [TEMP_W-1:0]                Asynchronous sensor code
-   sw_temp_filter       temp_o          out  [TEMP_W-1:0]                Filtered code (registered)
-   sw_sideband          node_coord_i    in   sw_coord_t
-   sw_sideband          sb_i, sb_o      in   sw_sb_link_t [NUM_DIRS-1:0]  Sideband links (sb_o registered)
-   sw_sideband          idle_i          in   [NUM_EPOCHS-1:0]            Node idle flags (registered in sw_node)
-   sw_sideband          temp_i          in   [TEMP_W-1:0]                Node code
-   sw_sideband          ctrl_state_i    in   sw_state_word_t             Controller word (root)
-   sw_sideband          state_o         out  sw_state_word_t             Received word (registered)
-   sw_sideband          root_idle_o     out  [NUM_EPOCHS-1:0]            Reduced idle flags (root, registered)
-   sw_sideband          root_temp_o     out  [TEMP_W-1:0]                Reduced maximum (root, registered)
-   sw_ctrl              is_root_i       in   logic                       Straps are (0,0,0)
-   sw_ctrl              cfg_i           in   sw_ctrl_cfg_t               From the register block
-   sw_ctrl              root_idle_i     in   [NUM_EPOCHS-1:0]
-   sw_ctrl              root_temp_i     in   [TEMP_W-1:0]
-   sw_ctrl              state_o         out  sw_state_word_t             Controller word (registered)
-   sw_ctrl              status_o        out  sw_ctrl_status_t
-   sw_ctrl              drain_stall_o   out  logic                       One-cycle pulse
-   sw_regs              APB ports            see datasheet
-   sw_regs              others               node status, NI events,     Connected by sw_node
-                                             cfg_o, status_i, irq_o
-   ===================  ==============  ===  ==========================  ============================================
+   ==============  ====================  =======  ===========================  =======================================
+   Module          Port                  Dir      Type                         Meaning
+   ==============  ====================  =======  ===========================  =======================================
+   sw_temp_filter  temp_code_i           in       [TEMP_W-1:0]                 Asynchronous sensor code
+   sw_temp_filter  temp_o                out      [TEMP_W-1:0]                 Filtered code (registered)
+   sw_sideband     node_coord_i          in       sw_coord_t
+   sw_sideband     sb_i, sb_o            in, out  sw_sb_link_t [NUM_DIRS-1:0]  Sideband links (sb_o registered)
+   sw_sideband     idle_i                in       [NUM_EPOCHS-1:0]             Node idle flags (registered in sw_node)
+   sw_sideband     temp_i                in       [TEMP_W-1:0]                 Node code
+   sw_sideband     ctrl_state_i          in       sw_state_word_t              Controller word (root)
+   sw_sideband     state_o               out      sw_state_word_t              Received word (registered)
+   sw_sideband     root_idle_o           out      [NUM_EPOCHS-1:0]             Reduced idle flags (root, registered)
+   sw_sideband     root_temp_o           out      [TEMP_W-1:0]                 Reduced maximum (root, registered)
+   sw_ctrl         is_root_i             in       logic                        Straps are (0,0,0)
+   sw_ctrl         cfg_i                 in       sw_ctrl_cfg_t                From the register block
+   sw_ctrl         root_idle_i           in       [NUM_EPOCHS-1:0]
+   sw_ctrl         root_temp_i           in       [TEMP_W-1:0]
+   sw_ctrl         state_o               out      sw_state_word_t              Controller word (registered)
+   sw_ctrl         status_o              out      sw_ctrl_status_t
+   sw_ctrl         drain_stall_o         out      logic                        One-cycle pulse
+   sw_regs         APB ports                                                   See the interface datasheet
+   sw_regs         state_i               in       sw_state_word_t              Received word
+   sw_regs         ni_epoch_i            in       logic                        Adopted epoch of the NI
+   sw_regs         ni_throttle_active_i  in       logic                        NI injection is limited
+   sw_regs         temp_i                in       [TEMP_W-1:0]                 Filtered code
+   sw_regs         ni_err_runt_i         in       logic                        Runt pulse
+   sw_regs         ni_err_long_i         in       logic                        Over-long pulse
+   sw_regs         ni_err_dest_i         in       logic                        Bad-destination pulse
+   sw_regs         cfg_o                 out      sw_ctrl_cfg_t                Controller configuration
+   sw_regs         ctrl_status_i         in       sw_ctrl_status_t             Zero with THERMAL_EN = 0
+   sw_regs         ctrl_drain_stall_i    in       logic                        Zero with THERMAL_EN = 0
+   sw_regs         irq_o                 out      logic                        Level interrupt (registered)
+   ==============  ====================  =======  ===========================  =======================================
 
 All four take ``clk_i`` and ``rst_ni``, and sw_sideband, sw_ctrl and sw_regs
-take ``MX``, ``MY`` and ``MZ``.
+take ``MX``, ``MY`` and ``MZ``. sw_regs also takes ``node_coord_i``,
+``THERMAL_EN`` and ``NONMINIMAL_EN``.
