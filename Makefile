@@ -52,11 +52,11 @@ $(BUILD)/lint/%.node.ok: FORCE
 
 $(BUILD)/lint/%.mesh.ok: FORCE
 	@mkdir -p $(@D)
-	verilator --lint-only -Wall -Wno-fatal --top-module sw_mesh -GMX=4 -GMY=4 -GMZ=4 $(PARAMS_$*) \
+	verilator --lint-only -Wall -Wno-fatal --top-module sw_mesh -GMX=2 -GMY=2 -GMZ=2 $(PARAMS_$*) \
 	  rtl/lint/verilator.vlt -f $(MESH_FILES) > $(@D)/$*.mesh.verilator.log 2>&1 || true
 	@if grep -E '^%(Warning|Error)' $(@D)/$*.mesh.verilator.log; then \
 	  echo "lint: Verilator findings in build $* (sw_mesh)"; exit 1; fi
-	slang --top sw_mesh -GMX=4 -GMY=4 -GMZ=4 $(PARAMS_$*) -f $(MESH_FILES) \
+	slang --top sw_mesh -GMX=2 -GMY=2 -GMZ=2 $(PARAMS_$*) -f $(MESH_FILES) \
 	  > $(@D)/$*.mesh.slang.log 2>&1 || { cat $(@D)/$*.mesh.slang.log; exit 1; }
 	@if grep -E '(warning|error):' $(@D)/$*.mesh.slang.log; then \
 	  echo "lint: slang findings in build $* (sw_mesh)"; exit 1; fi

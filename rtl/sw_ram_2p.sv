@@ -37,6 +37,7 @@ module sw_ram_2p #(
   // Assertions
   // --------------------------------------------------------------------------
   `SW_ASSERT(a_wr_addr_range, wr_en_i |-> (int'(wr_addr_i) < DEPTH))
+  `SW_ASSERT(a_rd_addr_range, int'(rd_addr_i) < DEPTH)
   `SW_ASSERT(a_array_size, WIDTH * DEPTH <= 4096)
 
 endmodule
