@@ -79,7 +79,11 @@ $(BUILD)/elab/%.ok: FORCE
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
+# Unit testbenches, then the mesh regression; TEST=name runs one mesh test
 test:
+ifeq ($(strip $(TEST)),)
+	$(MAKE) -C dv/unit test
+endif
 	$(MAKE) -C dv test
 
 # ----------------------------------------------------------------------------

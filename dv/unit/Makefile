@@ -1,0 +1,137 @@
+# =============================================================================
+# Makefile : unit testbenches of the route unit, allocators and sideband
+# =============================================================================
+
+ROOT      := $(abspath ../..)
+UNIT_DIR  := $(ROOT)/dv/unit
+BUILD_DIR ?= $(ROOT)/build/unit
+PYTHON    ?= python3
+
+# -----------------------------------------------------------------------------
+# Run selection
+# -----------------------------------------------------------------------------
+UNIT ?=
+ONLY ?=
+SEED ?= 1
+SIM  ?= poppy
+
+include $(ROOT)/tools/sim.mk
+
+RTL_FILES := \
+  rtl/sw_pkg.sv \
+  rtl/sw_age_arbiter.sv \
+  rtl/sw_route_fn.sv \
+  rtl/sw_route_unit.sv \
+  rtl/sw_vc_alloc.sv \
+  rtl/sw_sw_alloc.sv
+
+SIDEBAND_FILES := \
+  rtl/sw_pkg.sv \
+  rtl/sw_sideband.sv
+
+# -----------------------------------------------------------------------------
+# Runs: name:unit:top:tests:parameters (parameters joined by +)
+# -----------------------------------------------------------------------------
+RUNS_route := \
+  route_fn_nonmin1:route:sw_route_fn_tb:test_route_fn:NONMINIMAL_EN=1 \
+  route_fn_nonmin0:route:sw_route_fn_tb:test_route_fn:NONMINIMAL_EN=0 \
+  route_unit_vc4:route:sw_route_unit_tb:test_route_unit:NUM_VCS=4+NONMINIMAL_EN=1 \
+  route_unit_vc2:route:sw_route_unit_tb:test_route_unit:NUM_VCS=2+NONMINIMAL_EN=0
+
+RUNS_alloc := \
+  vc_alloc_vc4:alloc:sw_vc_alloc_tb:test_vc_alloc:NUM_VCS=4 \
+  vc_alloc_vc2:alloc:sw_vc_alloc_tb:test_vc_alloc:NUM_VCS=2 \
+  sw_alloc_vc4:alloc:sw_sw_alloc_tb:test_sw_alloc:NUM_VCS=4 \
+  sw_alloc_vc2:alloc:sw_sw_alloc_tb:test_sw_alloc:NUM_VCS=2
+
+RUNS_sideband := \
+  sideband_2x2x2:sideband:sw_sideband_tb:test_sideband:MX=2+MY=2+MZ=2 \
+  sideband_3x2x2:sideband:sw_sideband_tb:test_sideband:MX=3+MY=2+MZ=2 \
+  sideband_4x4x4:sideband:sw_sideband_tb:test_sideband:MX=4+MY=4+MZ=4 \
+  sideband_1x1x1:sideband:sw_sideband_tb:test_sideband:MX=1+MY=1+MZ=1 \
+  sideband_8x8x4:sideband:sw_sideband_tb:test_sideband:MX=8+MY=8+MZ=4
+
+MODULE_route    := test_route_unit
+MODULE_alloc    := test_allocators
+MODULE_sideband := test_sideband
+FILES_route     := $(RTL_FILES)
+FILES_alloc     := $(RTL_FILES)
+FILES_sideband  := $(SIDEBAND_FILES)
+
+# Test cases that fail against the specification and stay in as known issues,
+# each listed with its reason in the unit test section of the documentation.
+# Entries are run/case.
+KNOWN_ISSUES ?=
+
+UNITS     := $(if $(strip $(UNIT)),$(UNIT),route alloc sideband)
+fields     = $(subst :, ,$(1))
+RUNS      := $(foreach u,$(UNITS),$(RUNS_$(u)))
+RUNS      := $(if $(strip $(ONLY)),$(foreach r,$(RUNS),$(if $(filter $(ONLY),$(word 1,$(call fields,$(r)))),$(r))),$(RUNS))
+run_dir    = $(BUILD_DIR)/$(SIM)/$(word 1,$(call fields,$(1)))
+
+# -----------------------------------------------------------------------------
+# Targets
+# -----------------------------------------------------------------------------
+.PHONY: test clean sim-run FORCE
+
+test: $(foreach r,$(RUNS),$(call run_dir,$(r))/status)
+	@$(PYTHON) $(UNIT_DIR)/unit_results.py --summary --known "$(KNOWN_ISSUES)" \
+	  $(foreach r,$(RUNS),$(call run_dir,$(r)))
+
+clean:
+	rm -rf $(BUILD_DIR)
+
+# $(1): name unit top tests parameters
+define run_rule
+$(BUILD_DIR)/$(SIM)/$(word 1,$(1))/status: FORCE
+	@$$(MAKE) --no-print-directory sim-run RUN=$(word 1,$(1)) R_UNIT=$(word 2,$(1)) \
+	  R_TOP=$(word 3,$(1)) R_TESTS=$(word 4,$(1)) R_PARAMS="$(subst +, ,$(word 5,$(1)))"
+endef
+$(foreach r,$(RUNS),$(eval $(call run_rule,$(call fields,$(r)))))
+
+# -----------------------------------------------------------------------------
+# One simulation per run folder
+# -----------------------------------------------------------------------------
+sim-run: RUN_DIR = $(BUILD_DIR)/$(SIM)/$(RUN)
+sim-run: SIM_FILELIST = $(RUN_DIR)/files.f
+sim-run: SIM_SOURCES = $(UNIT_DIR)/tb/$(R_TOP).sv
+sim-run: SIM_TOP = $(R_TOP)
+sim-run: SIM_PARAMS = $(R_PARAMS)
+sim-run: SIM_SEED = $(SEED)
+sim-run: SIM_RANDOM_INIT = 0
+sim-run:
+	@rm -rf $(RUN_DIR) && mkdir -p $(RUN_DIR)
+	@echo "+incdir+$(ROOT)/rtl" > $(SIM_FILELIST)
+	@for f in $(FILES_$(R_UNIT)); do echo "$(ROOT)/$$f" >> $(SIM_FILELIST); done
+	@echo "run $(RUN) on $(SIM)"
+	@start=$$(date +%s); \
+	export COCOTB_TEST_MODULES=$(MODULE_$(R_UNIT)) \
+	  COCOTB_TEST_FILTER='(^|\.)$(R_TESTS)_' \
+	  COCOTB_TOPLEVEL=$(SIM_TOP) \
+	  COCOTB_RESULTS_FILE=$(RUN_DIR)/results.xml \
+	  COCOTB_RANDOM_SEED=$(SEED) \
+	  PYGPI_PYTHON_BIN=$$(cocotb-config --python-bin) \
+	  GPI_USERS="$$(cocotb-config --libpython);$$(cocotb-config --pygpi-entry-point)" \
+	  PYTHONPATH=$(UNIT_DIR):$(ROOT)/dv/model:$$PYTHONPATH \
+	  UNIT_PARAMS="$(SIM_PARAMS)" UNIT_SEED=$(SEED); \
+	$(sim_run_$(SIM)); \
+	echo $$(( $$(date +%s) - start )) > $(RUN_DIR)/seconds
+	@$(PYTHON) $(UNIT_DIR)/unit_results.py --status $(RUN_DIR)
+
+# -----------------------------------------------------------------------------
+# Verilator with cocotb over VPI, from a random initial state
+# -----------------------------------------------------------------------------
+COCOTB_LIB_DIR  = $(shell cocotb-config --lib-dir)
+VERILATOR_MAIN  = $(shell cocotb-config --share)/lib/verilator/verilator.cpp
+VERILATOR_FLAGS = -cc --exe --build -j 2 --vpi --public-flat-rw --assert \
+  --timescale 1ns/1ps --x-assign unique --x-initial unique -Wno-fatal \
+  --prefix Vtop -o Vtop -Mdir obj \
+  -LDFLAGS "-Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator"
+
+sim_run_verilator = cd $(RUN_DIR) && { verilator $(VERILATOR_FLAGS) --top-module $(SIM_TOP) \
+  $(addprefix -G,$(SIM_PARAMS)) -f $(SIM_FILELIST) $(SIM_SOURCES) $(VERILATOR_MAIN) \
+  > build.log 2>&1 || { tail -20 build.log; false; }; } \
+  && ./obj/Vtop +verilator+seed+$(SIM_SEED) +verilator+rand+reset+2 > sim.log 2>&1; \
+  echo $$? > sim.rc
+
+FORCE:
