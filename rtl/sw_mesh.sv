@@ -1,0 +1,173 @@
+// ============================================================================
+// sw_mesh.sv : reference mesh of Sternway-NoC nodes
+// ============================================================================
+
+`include "sw_assert.svh"
+
+module sw_mesh
+  import sw_pkg::*;
+#(
+    parameter  int unsigned MX            = 2,
+    parameter  int unsigned MY            = 2,
+    parameter  int unsigned MZ            = 2,
+    parameter  bit          THERMAL_EN    = THERMAL_EN_DEFAULT,
+    parameter  bit          NONMINIMAL_EN = NONMINIMAL_EN_DEFAULT,
+    localparam int unsigned NUM_NODES     = MX * MY * MZ
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // AXI4-Stream ingress
+    input  logic [NUM_NODES-1:0]                  s_axis_tvalid_i,
+    output logic [NUM_NODES-1:0]                  s_axis_tready_o,
+    input  logic [NUM_NODES-1:0][FLIT_DATA_W-1:0] s_axis_tdata_i,
+    input  logic [NUM_NODES-1:0]                  s_axis_tlast_i,
+    input  logic [NUM_NODES-1:0][    COORD_W-1:0] s_axis_tdest_i,
+    input  logic [NUM_NODES-1:0][            0:0] s_axis_tuser_i,
+
+    // AXI4-Stream egress
+    output logic [NUM_NODES-1:0]                  m_axis_tvalid_o,
+    input  logic [NUM_NODES-1:0]                  m_axis_tready_i,
+    output logic [NUM_NODES-1:0][FLIT_DATA_W-1:0] m_axis_tdata_o,
+    output logic [NUM_NODES-1:0]                  m_axis_tlast_o,
+    output logic [NUM_NODES-1:0][    COORD_W-1:0] m_axis_tid_o,
+    output logic [NUM_NODES-1:0][            0:0] m_axis_tuser_o,
+
+    // APB
+    input  logic [NUM_NODES-1:0]                 psel_i,
+    input  logic [NUM_NODES-1:0]                 penable_i,
+    input  logic [NUM_NODES-1:0]                 pwrite_i,
+    input  logic [NUM_NODES-1:0][APB_ADDR_W-1:0] paddr_i,
+    input  logic [NUM_NODES-1:0][APB_DATA_W-1:0] pwdata_i,
+    input  logic [NUM_NODES-1:0][           3:0] pstrb_i,
+    input  logic [NUM_NODES-1:0][           2:0] pprot_i,
+    output logic [NUM_NODES-1:0][APB_DATA_W-1:0] prdata_o,
+    output logic [NUM_NODES-1:0]                 pready_o,
+    output logic [NUM_NODES-1:0]                 pslverr_o,
+
+    // Temperature sensors and interrupts
+    input  logic [NUM_NODES-1:0][TEMP_W-1:0] temp_code_i,
+    output logic [NUM_NODES-1:0]             irq_o
+);
+
+  // --------------------------------------------------------------------------
+  // Parameter checks
+  // --------------------------------------------------------------------------
+  if (MX < 1 || MX > MAX_MX || MY < 1 || MY > MAX_MY || MZ < 1 || MZ > MAX_MZ) begin : g_bad_size
+    $error("sw_mesh: mesh size %0dx%0dx%0d out of range", MX, MY, MZ);
+  end
+
+  // --------------------------------------------------------------------------
+  // Fabric reset
+  // --------------------------------------------------------------------------
+  logic rst_n;
+
+  sw_reset_sync u_reset_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  // --------------------------------------------------------------------------
+  // Links, indexed [sending node][port]
+  // --------------------------------------------------------------------------
+  sw_flit_t    link_flit  [NUM_NODES][NUM_DIRS];
+  sw_credit_t  link_credit[NUM_NODES][NUM_DIRS];
+  sw_sb_link_t sb_link    [NUM_NODES][NUM_DIRS];
+
+  // --------------------------------------------------------------------------
+  // Nodes
+  // --------------------------------------------------------------------------
+  for (genvar k = 0; k < NUM_NODES; k++) begin : g_node
+    localparam int unsigned X = k % MX;
+    localparam int unsigned Y = (k / MX) % MY;
+    localparam int unsigned Z = k / (MX * MY);
+
+    // Neighbor index and presence, in the order East, West, North, South, Up, Down
+    localparam int NEIGHBOR[NUM_DIRS] = '{k + 1, k - 1, k + MX, k - MX, k + MX * MY, k - MX * MY};
+    localparam bit HAS_NEIGHBOR[NUM_DIRS] = '{
+        X + 1 < MX,
+        X > 0,
+        Y + 1 < MY,
+        Y > 0,
+        Z + 1 < MZ,
+        Z > 0
+    };
+
+    sw_coord_t                  coord;
+    sw_flit_t    [NUM_DIRS-1:0] flit_in;
+    sw_credit_t  [NUM_DIRS-1:0] credit_in;
+    sw_sb_link_t [NUM_DIRS-1:0] sb_in;
+    sw_flit_t    [NUM_DIRS-1:0] flit_out;
+    sw_credit_t  [NUM_DIRS-1:0] credit_out;
+    sw_sb_link_t [NUM_DIRS-1:0] sb_out;
+
+    assign coord.x = X_W'(X);
+    assign coord.y = Y_W'(Y);
+    assign coord.z = Z_W'(Z);
+
+    for (genvar p = 0; p < NUM_DIRS; p++) begin : g_port
+      localparam int unsigned BACK = int'(opposite_port(sw_port_e'(p)));
+
+      assign link_flit[k][p]   = flit_out[p];
+      assign link_credit[k][p] = credit_out[p];
+      assign sb_link[k][p]     = sb_out[p];
+
+      if (HAS_NEIGHBOR[p]) begin : g_link
+        assign flit_in[p]   = link_flit[NEIGHBOR[p]][BACK];
+        assign credit_in[p] = link_credit[NEIGHBOR[p]][BACK];
+        assign sb_in[p]     = sb_link[NEIGHBOR[p]][BACK];
+      end else begin : g_edge
+        assign flit_in[p]   = '0;
+        assign credit_in[p] = '0;
+        assign sb_in[p]     = '0;
+
+        `SW_ASSERT(a_no_flit_off_edge, !link_flit[k][p].valid, clk_i, rst_n)
+        `SW_ASSERT(a_no_credit_off_edge, !link_credit[k][p].valid, clk_i, rst_n)
+      end
+    end
+
+    sw_node #(
+        .MX           (MX),
+        .MY           (MY),
+        .MZ           (MZ),
+        .THERMAL_EN   (THERMAL_EN),
+        .NONMINIMAL_EN(NONMINIMAL_EN)
+    ) u_node (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_n),
+        .node_coord_i   (coord),
+        .link_flit_i    (flit_in),
+        .link_credit_o  (credit_out),
+        .link_flit_o    (flit_out),
+        .link_credit_i  (credit_in),
+        .sb_i           (sb_in),
+        .sb_o           (sb_out),
+        .s_axis_tvalid_i(s_axis_tvalid_i[k]),
+        .s_axis_tready_o(s_axis_tready_o[k]),
+        .s_axis_tdata_i (s_axis_tdata_i[k]),
+        .s_axis_tlast_i (s_axis_tlast_i[k]),
+        .s_axis_tdest_i (s_axis_tdest_i[k]),
+        .s_axis_tuser_i (s_axis_tuser_i[k]),
+        .m_axis_tvalid_o(m_axis_tvalid_o[k]),
+        .m_axis_tready_i(m_axis_tready_i[k]),
+        .m_axis_tdata_o (m_axis_tdata_o[k]),
+        .m_axis_tlast_o (m_axis_tlast_o[k]),
+        .m_axis_tid_o   (m_axis_tid_o[k]),
+        .m_axis_tuser_o (m_axis_tuser_o[k]),
+        .psel_i         (psel_i[k]),
+        .penable_i      (penable_i[k]),
+        .pwrite_i       (pwrite_i[k]),
+        .paddr_i        (paddr_i[k]),
+        .pwdata_i       (pwdata_i[k]),
+        .pstrb_i        (pstrb_i[k]),
+        .pprot_i        (pprot_i[k]),
+        .prdata_o       (prdata_o[k]),
+        .pready_o       (pready_o[k]),
+        .pslverr_o      (pslverr_o[k]),
+        .temp_code_i    (temp_code_i[k]),
+        .irq_o          (irq_o[k])
+    );
+  end
+
+endmodule
