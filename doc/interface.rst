@@ -79,7 +79,7 @@ build, and outputs of logic that a build leaves out are driven to constants.
 
 With THERMAL_EN = 0 only VCs 0 and 1 exist, every packet is stamped Tr_B with
 epoch 0, the sideband outputs are zero and the controller registers read as
-zero.
+zero. The node then holds the reset state word of section 11 forever.
 
 2. Packets, flits and virtual channels
 ======================================
@@ -401,7 +401,8 @@ The register block is an APB4 slave with zero wait states.
    =========  =====  =========  ==================================================
 
 PSLVERR is raised, and the access has no effect, for an unmapped address, a
-write to a read-only register, a write with any PSTRB bit low, and a refused
+write to a read-only register outside the inactive controller registers
+(section 10), a write with any PSTRB bit low, and a refused
 write (section 10). Reads of unmapped addresses return zero. The address is
 decoded in the setup phase, so a read returns the register value of the setup
 cycle. An access phase that follows no setup phase is ignored.
@@ -589,9 +590,10 @@ reset synchronizer, so nodes leave reset together on the second rising edge
 of ``clk_i`` after ``rst_ni`` rises. The whole fabric is one reset domain.
 During reset TREADY, PREADY, TVALID and every link and credit valid are low,
 and all packets, credits and controller state are lost. After reset every
-credit counter is full, the state word is Tr_B with L_th = MZ and epoch 0, both
-epoch sets count as drained, and every port accepts a transfer in its first
-cycle out of reset.
+credit counter is full and every port accepts a transfer in its first cycle out
+of reset. The reset state word is Tr_B with L_th = MZ, epoch 0, drained set,
+throttle clear, T_L = 0x3FF and a floor of 64, so both epoch sets count as
+drained.
 
 12. Reference mesh
 ==================

@@ -13,9 +13,13 @@ PYTHON    ?= python3
 UNIT ?=
 ONLY ?=
 SEED ?= 1
-SIM  ?= poppy
+SIM  ?=
 
 include $(ROOT)/tools/sim.mk
+
+ifeq ($(strip $(SIM)),)
+SIM := $(SIM_DEFAULT)
+endif
 
 RTL_FILES := \
   rtl/sw_pkg.sv \

@@ -1,0 +1,161 @@
+# =============================================================================
+# Makefile : model tests and top-level cocotb regression
+# =============================================================================
+
+ROOT      := $(abspath ..)
+DV_DIR    := $(ROOT)/dv
+BUILD_DIR ?= $(ROOT)/build/dv
+PYTHON    ?= python3
+
+# -----------------------------------------------------------------------------
+# Run selection
+# -----------------------------------------------------------------------------
+TEST          ?=
+MESH          ?= 2x2x2
+SEED          ?= 1
+SIM           ?=
+THERMAL_EN    ?= 1
+NONMINIMAL_EN ?= 1
+RANDOM_INIT   ?= 0
+
+include $(ROOT)/tools/sim.mk
+
+# The team's simulator is named in the tool folder; SIM=verilator selects the
+# open simulator, which also measures coverage
+ifeq ($(strip $(SIM)),)
+SIM := $(SIM_DEFAULT)
+endif
+
+COCOTB_MODULES := top_traffic,top_ni,top_reset,top_thermal
+COCOTB_MAKEFILES = $(shell cocotb-config --makefiles)
+SIM_TOP        := sw_mesh_tb
+RTL_FILELIST   ?= $(ROOT)/rtl/sw_mesh.f
+TB_SOURCES     ?= $(DV_DIR)/tb/sw_mesh_tb.sv
+
+# -----------------------------------------------------------------------------
+# Verilator through cocotb's own makefiles
+# -----------------------------------------------------------------------------
+# One build per mesh and option set, shared by its runs under a lock. The build
+# always allows a random start state; the plusarg of the run selects it.
+VERILATOR_ARGS := --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
+  -Wno-style -Wno-MULTIDRIVEN -j 3
+# The generated C++ of a mesh is large, so it is compiled without optimization
+VL_CXX_OPT     := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+VL_CONFIG       = $(R_MESH)_t$(R_THERMAL)n$(R_NONMIN)
+VL_BUILD        = $(BUILD_DIR)/verilator/$(VL_CONFIG)
+VL_MAKE         = $(MAKE) -s -f $(COCOTB_MAKEFILES)/Makefile.sim SIM=verilator \
+  TOPLEVEL_LANG=verilog COCOTB_TOPLEVEL=$(SIM_TOP) SIM_BUILD=$(VL_BUILD) \
+  VERILOG_SOURCES="$$(grep -v '^+incdir' $(SIM_FILELIST) | tr '\n' ' ') $(SIM_SOURCES)" \
+  EXTRA_ARGS="+incdir+$(ROOT)/rtl $(addprefix -G,$(SIM_PARAMS)) $(VERILATOR_ARGS)" \
+  BUILD_ARGS="$(VL_CXX_OPT) -j 3" \
+  COCOTB_PLUSARGS="$(if $(filter 1,$(SIM_RANDOM_INIT)),+verilator+rand+reset+2 +verilator+seed+$(SIM_SEED))"
+
+sim_run_verilator = mkdir -p $(VL_BUILD) && cd $(RUN_DIR) && \
+  flock $(VL_BUILD).lock $(VL_MAKE) $(VL_BUILD)/Vtop > build.log 2>&1 && \
+  $(VL_MAKE) > sim.log 2>&1; echo $$? > sim.rc
+
+# -----------------------------------------------------------------------------
+# Regression: test:mesh:seed:thermal:nonminimal:random_init
+# -----------------------------------------------------------------------------
+REGRESSION := \
+  mesh_uniform:2x2x2:1:1:1:0 \
+  mesh_uniform:4x4x4:11:1:1:0 \
+  mesh_uniform:2x2x2:3:0:1:0 \
+  mesh_uniform:2x2x2:5:1:0:0 \
+  latency:4x4x4:1:1:1:0 \
+  stream:2x2x2:1:1:1:0 \
+  saturation:4x4x4:1:1:1:0 \
+  transpose:4x4x4:2:1:1:0 \
+  hotspot:4x4x4:3:1:1:0 \
+  ni_errors:2x2x2:1:1:1:0 \
+  ni_errors:2x2x2:1:0:1:0 \
+  vc_park:2x2x2:1:1:1:0 \
+  vc_contention:2x2x2:4:1:1:0 \
+  source_pause:2x2x2:1:1:1:0 \
+  reset_traffic:2x2x2:6:1:1:0 \
+  reset_first_cycle:2x2x2:1:1:1:0 \
+  random_init:2x2x2:7:1:1:1 \
+  apb_registers:2x2x2:1:1:1:0 \
+  apb_registers:2x2x2:1:0:1:0 \
+  temperature:2x2x2:1:1:1:0 \
+  drain_latency:2x2x2:1:1:1:0 \
+  drain_latency:4x4x4:2:1:1:0 \
+  flip_corners:2x2x2:1:1:1:0 \
+  throttle:2x2x2:1:1:1:0 \
+  thermal_loop:2x2x2:1:1:1:0
+
+# Runs that fail against the specification and stay in as known issues, each
+# with a line in the known-issues list of the test plan
+KNOWN_ISSUES ?= stream_2x2x2_1_1_1_0 saturation_4x4x4_1_1_1_0
+
+SINGLE    := $(TEST):$(MESH):$(SEED):$(THERMAL_EN):$(NONMINIMAL_EN):$(RANDOM_INIT)
+fields     = $(subst :, ,$(1))
+run_name   = $(subst :,_,$(1))
+RUNS      := $(sort $(REGRESSION) $(if $(strip $(TEST)),$(SINGLE)))
+
+# -----------------------------------------------------------------------------
+# Targets
+# -----------------------------------------------------------------------------
+.PHONY: test regression model single clean FORCE
+
+ifeq ($(strip $(TEST)),)
+test: regression
+else
+test: single
+endif
+
+regression: model $(foreach r,$(REGRESSION),$(BUILD_DIR)/run/$(SIM)/$(call run_name,$(r))/status)
+	@$(PYTHON) $(DV_DIR)/tests/results.py --summary --known "$(KNOWN_ISSUES)" \
+	  $(BUILD_DIR)/model $(foreach r,$(REGRESSION),$(BUILD_DIR)/run/$(SIM)/$(call run_name,$(r)))
+
+single: $(BUILD_DIR)/run/$(SIM)/$(call run_name,$(SINGLE))/status
+	@$(PYTHON) $(DV_DIR)/tests/results.py --summary $(BUILD_DIR)/run/$(SIM)/$(call run_name,$(SINGLE))
+
+model:
+	@mkdir -p $(BUILD_DIR)/model
+	@cd $(DV_DIR) && $(PYTHON) -m pytest -q -p no:cacheprovider tests \
+	  --junitxml=$(BUILD_DIR)/model/results.xml > $(BUILD_DIR)/model/pytest.log 2>&1; \
+	  tail -n 1 $(BUILD_DIR)/model/pytest.log
+
+clean:
+	rm -rf $(BUILD_DIR)
+
+# -----------------------------------------------------------------------------
+# One simulation per run folder
+# -----------------------------------------------------------------------------
+# $(1): test mesh seed thermal nonminimal random_init
+define run_rule
+$(BUILD_DIR)/run/$(SIM)/$(subst $(eval) ,_,$(1))/status: FORCE
+	@$$(MAKE) --no-print-directory sim-run RUN=$(subst $(eval) ,_,$(1)) \
+	  R_TEST=$(word 1,$(1)) R_MESH=$(word 2,$(1)) R_SEED=$(word 3,$(1)) \
+	  R_THERMAL=$(word 4,$(1)) R_NONMIN=$(word 5,$(1)) R_RANDOM=$(word 6,$(1))
+endef
+$(foreach r,$(RUNS),$(eval $(call run_rule,$(call fields,$(r)))))
+
+mesh_dim = $(word $(2),$(subst x, ,$(1)))
+
+.PHONY: sim-run
+sim-run: RUN_DIR = $(BUILD_DIR)/run/$(SIM)/$(RUN)
+sim-run: SIM_FILELIST = $(RUN_DIR)/files.f
+sim-run: SIM_SOURCES = $(TB_SOURCES)
+sim-run: SIM_SEED = $(R_SEED)
+sim-run: SIM_RANDOM_INIT = $(R_RANDOM)
+sim-run: SIM_PARAMS = MX=$(call mesh_dim,$(R_MESH),1) MY=$(call mesh_dim,$(R_MESH),2) \
+  MZ=$(call mesh_dim,$(R_MESH),3) THERMAL_EN=$(R_THERMAL) NONMINIMAL_EN=$(R_NONMIN)
+sim-run:
+	@rm -rf $(RUN_DIR) && mkdir -p $(RUN_DIR)
+	@sed -e 's|^+incdir+rtl|+incdir+$(ROOT)/rtl|' -e 's|^rtl/|$(ROOT)/rtl/|' \
+	  $(RTL_FILELIST) > $(SIM_FILELIST)
+	@echo "run $(RUN) on $(SIM)"
+	@export COCOTB_TEST_MODULES=$(COCOTB_MODULES) \
+	  COCOTB_TEST_FILTER='[.]$(R_TEST)$$' \
+	  COCOTB_TOPLEVEL=$(SIM_TOP) \
+	  COCOTB_RESULTS_FILE=$(RUN_DIR)/results.xml \
+	  COCOTB_RANDOM_SEED=$(R_SEED) \
+	  PYGPI_PYTHON_BIN=$$(cocotb-config --python-bin) \
+	  GPI_USERS="$$(cocotb-config --libpython);$$(cocotb-config --pygpi-entry-point)" \
+	  PYTHONPATH=$(DV_DIR)/tests:$(DV_DIR)/model:$$PYTHONPATH \
+	  SW_MESH=$(R_MESH) SW_SEED=$(R_SEED) SW_THERMAL_EN=$(R_THERMAL) \
+	  SW_NONMINIMAL_EN=$(R_NONMIN) SW_RANDOM_INIT=$(R_RANDOM); \
+	$(sim_run_$(SIM))
+	@$(PYTHON) $(DV_DIR)/tests/results.py --status $(RUN_DIR)

@@ -1,0 +1,8 @@
+# =============================================================================
+# conftest.py : model import path for the pytest suite
+# =============================================================================
+
+import os
+import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "model"))

@@ -1,0 +1,495 @@
+# =============================================================================
+# top_thermal.py : regulation loop, drain latency and epoch flip cases
+# =============================================================================
+
+import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge
+
+from mesh_env import MeshEnv, TestFailure
+from sw_model.regulation import Regulation
+from sw_model.routing import MODE_THB, MODE_TRB
+from sw_model.thermal import ThermalPlant
+from top_ni import (
+    REG_CTRL_STATUS,
+    REG_IRQ_STATUS,
+    REG_SAMPLE_PERIOD,
+    REG_STATE,
+    REG_TEMP_MAX,
+    REG_THRESH,
+    REG_THROTTLE_FLOOR,
+)
+from top_traffic import feed, uniform_dst, write_measurement
+
+ROOT = 0
+IRQ_THROTTLE = 1 << 3
+IRQ_DRAIN_STALL = 1 << 4
+STATUS_HELD = 1 << 7
+STATUS_STALL = 1 << 8
+
+
+# -----------------------------------------------------------------------------
+# Helpers
+# -----------------------------------------------------------------------------
+def needs_thermal(env: MeshEnv) -> None:
+    if not env.cfg.thermal_en:
+        raise TestFailure("this test needs the THERMAL_EN = 1 build")
+
+
+async def configure(env: MeshEnv, t_l: int, t_s: int, period: int) -> None:
+    await env.apb_write(ROOT, REG_THRESH, t_l | t_s << 16)
+    await env.apb_write(ROOT, REG_SAMPLE_PERIOD, period)
+
+
+def drive_all(env: MeshEnv, code: int) -> None:
+    env.set_temperatures([code] * env.num_nodes)
+
+
+async def wait_word(env: MeshEnv, predicate, limit: int, what: str):
+    for _ in range(limit):
+        await RisingEdge(env.dut.clk_i)
+        word = env.ctrl_word
+        if word is not None and predicate(word):
+            return env.cycle
+    raise TestFailure("watchdog: %s not seen within %d cycles, state word %s"
+                      % (what, limit, env.ctrl_word))
+
+
+def event_cycle(env: MeshEnv, after: int, predicate):
+    for cycle, old, new in env.ctrl_events:
+        if cycle >= after and predicate(old, new):
+            return cycle
+    return None
+
+
+def drain_bound(env: MeshEnv) -> int:
+    return 2 * sum(env.mesh) + 4
+
+
+def last_old_tail(env: MeshEnv, old_epoch: int, flip: int):
+    """Latest tail delivery of a packet of the old epoch."""
+    latest = None
+    for packet in env.sb.packets.values():
+        if packet.dropped or packet.tail_cycle is None:
+            continue
+        if packet.stamp is not None:
+            old = packet.stamp[2] == old_epoch
+        else:
+            old = packet.accept_cycle is not None and packet.accept_cycle < flip
+        if old and (latest is None or packet.tail_cycle > latest):
+            latest = packet.tail_cycle
+    return latest
+
+
+# -----------------------------------------------------------------------------
+# Drain latency
+# -----------------------------------------------------------------------------
+async def measure_flip(env: MeshEnv, hot: bool, mid: int, trigger: int, label: str,
+                       during=None):
+    """Forces one routing change by a hot or cool sample and measures its drain."""
+    start = env.cycle
+    before = env.ctrl_word
+    drive_all(env, trigger)
+    flip = await wait_word(env, lambda w: w.epoch != before.epoch, 4000, label + " flip")
+    drive_all(env, mid)
+    if during is not None:
+        await during()
+    drained = await wait_word(env, lambda w: w.drained, 20000, label + " drain")
+    old_epoch = before.epoch
+    tail = last_old_tail(env, old_epoch, flip)
+    reference = max(flip, tail if tail is not None else flip)
+    latency = drained - reference
+    line = "%s: flip at %d, last old tail at %s, drained at %d, latency %d, bound %d" % (
+        label, flip - start, None if tail is None else tail - start, drained - start, latency,
+        drain_bound(env))
+    env.log.info(line)
+    return latency, line
+
+
+@cocotb.test()
+async def drain_latency(dut):
+    env = MeshEnv(dut)
+    needs_thermal(env)
+    await env.start()
+    mid, hot, cool = 300, 600, 100
+    await configure(env, 500, 200, 16)
+    drive_all(env, mid)
+    await ClockCycles(dut.clk_i, 64)
+    lines = []
+    failures = []
+    far = env.num_nodes - 1
+
+    # Idle network at the flip
+    latency, line = await measure_flip(env, True, mid, hot, "idle network")
+    lines.append(line)
+    if latency > drain_bound(env):
+        failures.append(line)
+    await ClockCycles(dut.clk_i, 40)
+
+    # Last old-epoch ejection long after the flip
+    feeders = [cocotb.start_soon(feed(env, k, 6, lambda n: far, 0, length=8))
+               for k in range(env.num_nodes)]
+    await ClockCycles(dut.clk_i, 30)
+    latency, line = await measure_flip(env, True, mid, hot, "ejection after flip")
+    lines.append(line)
+    if latency > drain_bound(env):
+        failures.append(line)
+    for task in feeders:
+        await task
+    await env.wait_delivered(20000)
+
+    # Last ejection at the far corner right after the flip: the root streams
+    # to the far corner until the flip, so its last old packet is still on
+    # the way when the flip happens
+    stop = {"now": False}
+
+    async def stream_to_far():
+        source = env.sources[ROOT]
+        source.queue_occupancy_limit_frames = 1
+        while not stop["now"]:
+            await env.send_wait(env.random_packet(ROOT, far, length=2))
+
+    async def stop_stream():
+        stop["now"] = True
+        await streamer
+
+    streamer = cocotb.start_soon(stream_to_far())
+    await ClockCycles(dut.clk_i, 20)
+    latency, line = await measure_flip(env, False, mid, cool, "far corner after flip",
+                                       during=stop_stream)
+    lines.append(line)
+    if latency > drain_bound(env):
+        failures.append(line)
+    await env.wait_delivered(4000)
+
+    write_measurement("drain_latency", lines)
+    env.check()
+    if failures:
+        raise TestFailure("drain over the bound of %d cycles: %s"
+                          % (drain_bound(env), "; ".join(failures)))
+
+
+# -----------------------------------------------------------------------------
+# Epoch flip corner cases
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def flip_corners(dut):
+    """A tail upstream at the flip, a change requested while the drain is
+    pending, T_L then T_S crossed within one barrier round, and hot-region
+    traffic to layer zero at L_th zero."""
+    env = MeshEnv(dut)
+    needs_thermal(env)
+    await env.start()
+    mz = env.mesh[2]
+    mid, hot, cool = 300, 600, 100
+    await configure(env, 500, 200, 16)
+    drive_all(env, mid)
+    await ClockCycles(dut.clk_i, 64)
+    failures = []
+    model = Regulation(mz)
+    model.write_thresholds(500, 200)
+
+    # Tail upstream at the flip: the source stops inside its packet
+    src = env.num_nodes - 1
+    source = env.sources[src]
+    paused = env.random_packet(src, ROOT, length=8)
+    source.pause = False
+    env.send(paused)
+    await ClockCycles(dut.clk_i, 3)
+    source.pause = True
+    start_epoch = env.ctrl_word.epoch
+
+    # Hot sample: Tr_B to Th_B, the drain now waits for the paused tail
+    drive_all(env, hot)
+    await wait_word(env, lambda w: w.epoch != start_epoch, 4000, "first flip")
+    model.sample(hot)
+    drive_all(env, mid)
+
+    # A second hot sample while unconfirmed stalls and throttles
+    await ClockCycles(dut.clk_i, 40)
+    drive_all(env, hot)
+    await wait_word(env, lambda w: w.throttle, 4000, "throttle on drain stall")
+    model.sample(hot)
+    drive_all(env, mid)
+    status = await env.apb_read(ROOT, REG_CTRL_STATUS)
+    if not status & STATUS_STALL:
+        failures.append("CTRL_STATUS 0x%08x without drain stall" % status)
+    irq = await env.apb_read(ROOT, REG_IRQ_STATUS)
+    if not irq & IRQ_DRAIN_STALL:
+        failures.append("IRQ_STATUS 0x%08x without DRAIN_STALL" % irq)
+    if env.ctrl_word.drained:
+        failures.append("drained while a packet of the old epoch is paused upstream")
+
+    # A cool sample in the same barrier round is held
+    await ClockCycles(dut.clk_i, 40)
+    drive_all(env, cool)
+    await wait_word(env, lambda w: not w.throttle, 4000, "throttle off")
+    model.sample(cool)
+    drive_all(env, mid)
+    status = await env.apb_read(ROOT, REG_CTRL_STATUS)
+    if not status & STATUS_HELD:
+        failures.append("CTRL_STATUS 0x%08x without the held change" % status)
+    held_word = env.ctrl_word
+    if (held_word.mode, held_word.lth) != (MODE_THB, mz - 1):
+        failures.append("routing changed while the drain was pending: %s" % (held_word,))
+
+    # Releasing the tail confirms the drain and applies the held change next
+    source.pause = False
+    confirm = await wait_word(env, lambda w: w.drained, 20000, "confirmation")
+    applied = await wait_word(env, lambda w: w.epoch != held_word.epoch, 100,
+                              "held change applied")
+    model.confirm()
+    model.apply_held()
+    if applied != confirm + 1:
+        failures.append("held change applied %d cycles after confirmation" % (applied - confirm))
+    word = env.ctrl_word
+    if (word.mode, word.lth) != model.routing():
+        failures.append("held change gave %s, model %s" % ((word.mode, word.lth),
+                                                            model.routing()))
+    if paused.stamp is not None and paused.stamp[2] != start_epoch:
+        failures.append("paused packet stamped epoch %d, flip came after its head"
+                        % paused.stamp[2])
+    await env.wait_delivered(4000)
+
+    # Hot-region traffic to layer zero at L_th zero
+    await wait_word(env, lambda w: w.drained, 20000, "drain before escalation")
+    for _ in range(mz + 1):
+        if (env.ctrl_word.mode, env.ctrl_word.lth) == (MODE_THB, 0):
+            break
+        before = env.ctrl_word.epoch
+        drive_all(env, hot)
+        await wait_word(env, lambda w: w.epoch != before, 4000, "escalation")
+        drive_all(env, mid)
+        await wait_word(env, lambda w: w.drained, 20000, "drain after escalation")
+    if (env.ctrl_word.mode, env.ctrl_word.lth) != (MODE_THB, 0):
+        failures.append("did not reach Th_B with L_th 0: %s" % (env.ctrl_word,))
+    await ClockCycles(dut.clk_i, 40)
+    top = [k for k in range(env.num_nodes) if env.coord(k).z == mz - 1]
+    bottom = [k for k in range(env.num_nodes) if env.coord(k).z == 0]
+    for src in top + bottom:
+        for _ in range(4):
+            env.send(env.random_packet(src, env.rng.choice(bottom + top)))
+    await env.wait_delivered(8000)
+    stamped = [p for p in env.sb.packets.values() if p.stamp and p.stamp[:2] == (MODE_THB, 0)]
+    if not stamped:
+        failures.append("no packet was seen stamped Th_B with L_th 0")
+
+    env.check()
+    if failures:
+        raise TestFailure("; ".join(failures))
+
+
+# -----------------------------------------------------------------------------
+# Regulation loop with the thermal plant
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def thermal_loop(dut):
+    env = MeshEnv(dut)
+    needs_thermal(env)
+    await env.start()
+    period = 32
+    plant = ThermalPlant(env.mesh, tau=200.0)
+    idle = max(plant.codes())
+    busy_plant = ThermalPlant(env.mesh)
+    busy_plant.set_activity([1.5] * env.num_nodes)
+    busy_plant.temp = busy_plant.steady_state()
+    busy = busy_plant.max_code()
+    t_l = idle + (busy - idle) * 35 // 100
+    t_s = idle + (busy - idle) * 15 // 100
+    await configure(env, t_l, t_s, 64)
+    stop = {"now": False}
+    history = []
+
+    async def record():
+        while not stop["now"]:
+            await RisingEdge(dut.clk_i)
+            history.append((env.cycle, plant.max_code()))
+
+    loop = cocotb.start_soon(env.thermal_loop(plant, period, stop))
+    recorder = cocotb.start_soon(record())
+
+    # Heat with traffic, then let the mesh cool
+    env.set_sink_backpressure(0.0)
+    feeders = [cocotb.start_soon(feed(env, k, 150, uniform_dst(env), 0))
+               for k in range(env.num_nodes)]
+    for task in feeders:
+        await task
+    await env.wait_delivered(40000)
+    await ClockCycles(dut.clk_i, 3000)
+    stop["now"] = True
+    await loop
+    await recorder
+
+    modes = [(new.mode, new.lth) for _, _, new in env.ctrl_events]
+    line = "idle code %d busy code %d T_L %d T_S %d, states %s" % (idle, busy, t_l, t_s, modes)
+    env.log.info(line)
+    write_measurement("thermal_loop", [line])
+    failures = []
+    if not any(mode == MODE_THB for mode, _ in modes):
+        failures.append("the loop never left Tr_B")
+    if env.ctrl_word.mode != MODE_TRB:
+        failures.append("the loop did not return to Tr_B after cooling: %s" % (env.ctrl_word,))
+
+    # Each routing change follows a sample above T_L or below T_S taken since
+    # the previous change, allowing for the sample period and the tree
+    previous = 0
+    for cycle, old, new in env.ctrl_events:
+        if (old.mode, old.lth) == (new.mode, new.lth):
+            continue
+        codes = [code for when, code in history if previous - 64 <= when <= cycle]
+        previous = cycle
+        escalation = new.mode == MODE_THB and (old.mode == MODE_TRB or new.lth < old.lth)
+        if escalation and not any(code > t_l for code in codes):
+            failures.append("escalation at cycle %d without a sample above T_L" % cycle)
+        if not escalation and not any(code < t_s for code in codes):
+            failures.append("relaxation at cycle %d without a sample below T_S" % cycle)
+    env.check()
+    if failures:
+        raise TestFailure("; ".join(failures))
+
+
+# -----------------------------------------------------------------------------
+# Throttle at the injection floor
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def throttle(dut):
+    """At Th_B with L_th 0 a hot sample sets the throttle; a hot node then
+    injects at most n * floor + 16 flits in 256 * n cycles and never stops,
+    while a cool node injects freely."""
+    env = MeshEnv(dut)
+    needs_thermal(env)
+    await env.start()
+    mz = env.mesh[2]
+    mid, hot, cool = 300, 600, 100
+    floor = 16
+    await configure(env, 500, 200, 16)
+    await env.apb_write(ROOT, REG_THROTTLE_FLOOR, floor)
+    drive_all(env, mid)
+    await ClockCycles(env.dut.clk_i, 64)
+    failures = []
+
+    # Escalate to Th_B with L_th 0, then one more hot sample
+    for _ in range(mz + 1):
+        before = env.ctrl_word.epoch
+        drive_all(env, hot)
+        await wait_word(env, lambda w: w.epoch != before, 4000, "escalation")
+        drive_all(env, mid)
+        await wait_word(env, lambda w: w.drained, 20000, "drain")
+        if (env.ctrl_word.mode, env.ctrl_word.lth) == (MODE_THB, 0):
+            break
+    hot_node = env.num_nodes - 1
+    free_node = ROOT
+    codes = [mid] * env.num_nodes
+    codes[hot_node] = hot
+    env.set_temperatures(codes)
+    await wait_word(env, lambda w: w.throttle, 4000, "throttle flag")
+    await ClockCycles(env.dut.clk_i, 64)
+    for k in (hot_node, free_node):
+        irq = await env.apb_read(k, REG_IRQ_STATUS)
+        if not irq & IRQ_THROTTLE:
+            failures.append("node %d IRQ_STATUS 0x%08x without THROTTLE" % (k, irq))
+        state = await env.apb_read(k, REG_STATE)
+        if bool(state >> 8 & 1) != (k == hot_node):
+            failures.append("node %d STATE 0x%08x local throttle bit wrong" % (k, state))
+
+    # Both nodes offer a backlog; count accepted beats
+    stop = {"now": False}
+
+    async def backlog(node, dst):
+        source = env.sources[node]
+        source.queue_occupancy_limit_frames = 2
+        while not stop["now"]:
+            await env.send_wait(env.random_packet(node, dst, length=4))
+
+    accepted = {hot_node: 0, free_node: 0}
+
+    async def count():
+        edge = RisingEdge(env.dut.clk_i)
+        while not stop["now"]:
+            await edge
+            fire = int(env.dut.mon_in_fire.value)
+            for node in accepted:
+                accepted[node] += fire >> node & 1
+
+    tasks = [cocotb.start_soon(backlog(hot_node, free_node)),
+             cocotb.start_soon(backlog(free_node, hot_node)),
+             cocotb.start_soon(count())]
+    windows = 4
+    await ClockCycles(env.dut.clk_i, 256 * windows)
+    stop["now"] = True
+    for task in tasks:
+        await task
+    limit = windows * floor + 16
+    line = "floor %d: hot node %d flits, cool node %d flits in %d cycles, limit %d" % (
+        floor, accepted[hot_node], accepted[free_node], 256 * windows, limit)
+    env.log.info(line)
+    write_measurement("throttle", [line])
+    if accepted[hot_node] > limit:
+        failures.append("hot node injected %d flits, limit %d" % (accepted[hot_node], limit))
+    if accepted[hot_node] == 0:
+        failures.append("hot node was stopped")
+    if accepted[free_node] <= limit:
+        failures.append("cool node limited to %d flits" % accepted[free_node])
+
+    # A cool sample clears the throttle
+    drive_all(env, cool)
+    await wait_word(env, lambda w: not w.throttle, 4000, "throttle cleared")
+    drive_all(env, mid)
+    await env.wait_delivered(20000)
+    env.check()
+    if failures:
+        raise TestFailure("; ".join(failures))
+
+
+# -----------------------------------------------------------------------------
+# Temperature filter and maximum
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def temperature(dut):
+    """Stable codes reach STATE within five cycles, a code that changes every
+    cycle is never taken, and the root's TEMP_MAX is the maximum of all."""
+    env = MeshEnv(dut)
+    needs_thermal(env)
+    await env.start()
+    failures = []
+    codes = [(37 * k + 101) % 0x3FF for k in range(env.num_nodes)]
+    env.set_temperatures(codes)
+    await ClockCycles(dut.clk_i, 5)
+    await RisingEdge(dut.clk_i)
+    for k in range(env.num_nodes):
+        state = await env.apb_read(k, REG_STATE)
+        if state >> 16 & 0x3FF != codes[k]:
+            failures.append("node %d STATE code 0x%03x, driven 0x%03x"
+                            % (k, state >> 16 & 0x3FF, codes[k]))
+    await ClockCycles(dut.clk_i, 4 * sum(env.mesh))
+    top = await env.apb_read(ROOT, REG_TEMP_MAX)
+    if top != max(codes):
+        failures.append("TEMP_MAX 0x%03x, maximum driven 0x%03x" % (top, max(codes)))
+
+    # Toggling every cycle never gives two equal samples
+    node = env.num_nodes - 1
+    stop = {"now": False}
+
+    async def toggle():
+        value = 0
+        while not stop["now"]:
+            dut.g_tb[node].temp_code.value = 0x155 if value else 0x2AA
+            value ^= 1
+            await RisingEdge(dut.clk_i)
+
+    task = cocotb.start_soon(toggle())
+    for _ in range(6):
+        state = await env.apb_read(node, REG_STATE)
+        if state >> 16 & 0x3FF != codes[node]:
+            failures.append("torn code 0x%03x taken" % (state >> 16 & 0x3FF))
+            break
+    stop["now"] = True
+    await task
+    dut.g_tb[node].temp_code.value = 0x2AA
+    await ClockCycles(dut.clk_i, 6)
+    state = await env.apb_read(node, REG_STATE)
+    if state >> 16 & 0x3FF != 0x2AA:
+        failures.append("stable code 0x2aa not in use after five cycles: 0x%03x"
+                        % (state >> 16 & 0x3FF))
+    env.check()
+    if failures:
+        raise TestFailure("; ".join(failures))
