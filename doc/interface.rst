@@ -272,8 +272,11 @@ the design meets it exactly.
 --------------------
 
 A head that does not yet own an output VC chooses among the ports of its
-route mask. A port is eligible when its VC of the packet's VC number is owned
-by no packet and has at least one credit. Among eligible ports the one with
+route mask. A port is eligible when its VC of the packet's VC number has at
+least one credit and is owned by no packet, or is owned by a packet whose tail
+is at the front of its input buffer. The second case lets the next packet take
+the VC in the cycle after the tail is switched. VC allocation grants only a VC
+that is actually free. Among eligible ports the one with
 the most credits is chosen, using the credit counts of the previous cycle.
 Ties go to the first in the order Down, East, West, North, South, Up. The
 choice is refreshed every cycle until the head is granted an output VC, and is

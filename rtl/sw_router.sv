@@ -107,6 +107,32 @@ module sw_router
   end
 
   // --------------------------------------------------------------------------
+  // Selection view of output VCs
+  // --------------------------------------------------------------------------
+  // An output VC whose owner has its tail at the front may be released by
+  // this cycle's allocation. Selection counts it as free, so the next head
+  // can win it in the following cycle without an idle cycle on the link. VC
+  // allocation still checks the real ownership.
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] out_releasing;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] sel_free;
+
+  always_comb begin
+    out_releasing = '0;
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          if (vc_owns[p][v] && vc_valid[p][v] && vc_tail[p][v]
+              && (vc_out_port[p][v] == sw_port_e'(o))) begin
+            out_releasing[o][v] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign sel_free = out_free | out_releasing;
+
+  // --------------------------------------------------------------------------
   // Route unit
   // --------------------------------------------------------------------------
   sw_route_unit #(
@@ -122,7 +148,7 @@ module sw_router
       .cand_pop_mask_i  (cand_pop_mask),
       .vc_popped_i      (vc_popped),
       .out_credits_i    (out_credits),
-      .out_free_i       (out_free),
+      .out_free_i       (sel_free),
       .sel_valid_o      (sel_valid),
       .sel_port_o       (sel_port),
       .xb_header_i      (xb_header),
