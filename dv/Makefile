@@ -86,7 +86,7 @@ REGRESSION := \
 
 # Runs that fail against the specification and stay in as known issues, each
 # with a line in the known-issues list of the test plan
-KNOWN_ISSUES ?= stream_2x2x2_1_1_1_0 saturation_4x4x4_1_1_1_0
+KNOWN_ISSUES ?= saturation_4x4x4_1_1_1_0
 
 SINGLE    := $(TEST):$(MESH):$(SEED):$(THERMAL_EN):$(NONMINIMAL_EN):$(RANDOM_INIT)
 fields     = $(subst :, ,$(1))

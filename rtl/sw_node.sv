@@ -121,7 +121,6 @@ module sw_node
   // Network interface
   // --------------------------------------------------------------------------
   sw_state_word_t                  rx_state;
-  sw_state_word_t                  ni_state;
   /* verilator lint_off UNUSEDSIGNAL */
   logic           [NUM_EPOCHS-1:0] ni_idle;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -130,8 +129,6 @@ module sw_node
   logic                            err_runt;
   logic                            err_long;
   logic                            err_dest;
-
-  assign ni_state = THERMAL_EN ? rx_state : RESET_WORD;
 
   sw_ni #(
       .MX           (MX),
@@ -159,7 +156,7 @@ module sw_node
       .inj_credit_i     (router_credit_out[PORT_LOCAL]),
       .ej_flit_i        (router_flit_out[PORT_LOCAL]),
       .ej_credit_o      (ej_credit),
-      .state_i          (ni_state),
+      .state_i          (rx_state),
       .temp_i           (temp),
       .idle_o           (ni_idle),
       .epoch_o          (ni_epoch),

@@ -33,6 +33,13 @@ that owns it.
                         port is the selection.
    ===================  ===========================================================
 
+The route unit is given a selection view of the output VCs rather than the
+ownership bits alone. An output VC counts as free for selection when it is
+unowned or when its owner has its tail at the front of the input VC, because
+that tail can leave in the current cycle. The next head can then win the VC
+in the following cycle, and packets on one output VC follow each other
+without an idle cycle. VC allocation still checks the registered ownership.
+
 A VA grant of (p, v) sets the ownership bit of output VC (selected port, v) in
 the output unit and the ownership state of the input VC in the input unit. A
 switch grant of a front tail clears both at the end of that cycle, so the
