@@ -11,8 +11,8 @@ differ.
 ========
 
 The node is a set of modules with the prefix ``sw_``. Shared types and
-constants come from ``sw_pkg``, and every module includes the assertion macros
-of ``sw_assert.svh``.
+constants come from ``sw_pkg``, the register map from ``sw_reg_pkg``, and every
+module includes the assertion macros of ``sw_assert.svh``.
 
 .. table:: Units
 

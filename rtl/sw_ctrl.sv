@@ -25,7 +25,7 @@ module sw_ctrl
     output logic                             drain_stall_o
 );
 
-  localparam int unsigned PERIOD_W = $bits(cfg_i.sample_period);
+  localparam int unsigned PERIOD_W = SAMPLE_PERIOD_W;
   localparam int unsigned COUNT_W = $bits(status_o.state_changes);
 
   localparam logic [LTH_W-1:0] LTH_NONE = LTH_W'(MZ);
@@ -35,12 +35,8 @@ module sw_ctrl
   // The counter starts at the SAMPLE_PERIOD reset value, so the first sample
   // comes 1024 cycles after reset, long after the reduction tree has flushed
   // the idle flags it held in reset.
-  localparam logic [PERIOD_W-1:0] FIRST_COUNT = PERIOD_W'(1023);
+  localparam logic [PERIOD_W-1:0] FIRST_COUNT = CTRL_CFG_RESET.sample_period - PERIOD_W'(1);
 
-  typedef struct packed {
-    sw_mode_e         mode;
-    logic [LTH_W-1:0] lth;
-  } route_t;
 
   // --------------------------------------------------------------------------
   // Parameter checks
@@ -52,30 +48,30 @@ module sw_ctrl
   // --------------------------------------------------------------------------
   // Registers
   // --------------------------------------------------------------------------
-  sw_state_word_t                word_d;
-  sw_state_word_t                word_q;
-  route_t                        held_d;
-  route_t                        held_q;
-  logic                          held_valid_d;
-  logic                          held_valid_q;
-  logic           [PERIOD_W-1:0] sample_count_d;
-  logic           [PERIOD_W-1:0] sample_count_q;
-  logic           [  TEMP_W-1:0] last_max_d;
-  logic           [  TEMP_W-1:0] last_max_q;
-  logic                          stall_sticky_d;
-  logic                          stall_sticky_q;
-  logic                          stall_pulse_q;
-  logic           [ COUNT_W-1:0] state_changes_d;
-  logic           [ COUNT_W-1:0] state_changes_q;
-  logic           [ COUNT_W-1:0] drain_count_d;
-  logic           [ COUNT_W-1:0] drain_count_q;
-  logic           [ COUNT_W-1:0] drain_cycles_d;
-  logic           [ COUNT_W-1:0] drain_cycles_q;
+  sw_state_word_t                 word_d;
+  sw_state_word_t                 word_q;
+  sw_route_state_t                held_d;
+  sw_route_state_t                held_q;
+  logic                           held_valid_d;
+  logic                           held_valid_q;
+  logic            [PERIOD_W-1:0] sample_count_d;
+  logic            [PERIOD_W-1:0] sample_count_q;
+  logic            [  TEMP_W-1:0] last_max_d;
+  logic            [  TEMP_W-1:0] last_max_q;
+  logic                           stall_sticky_d;
+  logic                           stall_sticky_q;
+  logic                           stall_pulse_q;
+  logic            [ COUNT_W-1:0] state_changes_d;
+  logic            [ COUNT_W-1:0] state_changes_q;
+  logic            [ COUNT_W-1:0] drain_count_d;
+  logic            [ COUNT_W-1:0] drain_count_q;
+  logic            [ COUNT_W-1:0] drain_cycles_d;
+  logic            [ COUNT_W-1:0] drain_cycles_q;
 
   // --------------------------------------------------------------------------
   // Sample timer
   // --------------------------------------------------------------------------
-  logic                          sample;
+  logic                           sample;
 
   assign sample = is_root_i && cfg_i.enable && (sample_count_q == '0);
 
@@ -103,11 +99,11 @@ module sw_ctrl
   // --------------------------------------------------------------------------
   // Next routing state per sample result
   // --------------------------------------------------------------------------
-  route_t current;
-  route_t hot_target;
-  route_t cold_target;
-  logic   hot_moves;
-  logic   cold_moves;
+  sw_route_state_t current;
+  sw_route_state_t hot_target;
+  sw_route_state_t cold_target;
+  logic            hot_moves;
+  logic            cold_moves;
 
   assign current.mode = word_q.mode;
   assign current.lth  = word_q.lth;
@@ -160,11 +156,11 @@ module sw_ctrl
   // --------------------------------------------------------------------------
   // Change decision
   // --------------------------------------------------------------------------
-  logic   drain_stall;
-  logic   sample_change;
-  logic   hold_change;
-  logic   change;
-  route_t next_route;
+  logic            drain_stall;
+  logic            sample_change;
+  logic            hold_change;
+  logic            change;
+  sw_route_state_t next_route;
 
   assign drain_stall = sample_hot && unconfirmed;
   assign sample_change = !unconfirmed && ((sample_hot && hot_moves) || (sample_cold && cold_moves));

@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/sw_pkg.sv
+rtl/sw_reg_pkg.sv
 rtl/sw_ram_2p.sv
 rtl/sw_sync.sv
 rtl/sw_age_arbiter.sv

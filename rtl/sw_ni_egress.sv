@@ -27,28 +27,20 @@ module sw_ni_egress
   localparam int unsigned PTR_W = $clog2(VC_DEPTH);
   localparam logic [PTR_W-1:0] PTR_LAST = PTR_W'(VC_DEPTH - 1);
 
-  // Source and class are meaningful on head entries only
-  typedef struct packed {
-    logic                   head;
-    logic                   tail;
-    sw_coord_t              src;
-    logic                   msg_class;
-    logic [FLIT_DATA_W-1:0] data;
-  } egress_entry_t;
 
-  localparam int unsigned ENTRY_W = $bits(egress_entry_t);
+  localparam int unsigned ENTRY_W = $bits(sw_egress_entry_t);
 
   // --------------------------------------------------------------------------
   // VC buffers
   // --------------------------------------------------------------------------
-  egress_entry_t                write_entry;
-  logic          [VC_IDX_W-1:0] write_index;
-  logic          [ NUM_VCS-1:0] write_vc;
-  logic          [ NUM_VCS-1:0] pop_vc;
-  logic          [   PTR_W-1:0] wr_ptr_q    [NUM_VCS];
-  logic          [   PTR_W-1:0] rd_ptr_q    [NUM_VCS];
-  logic          [CREDIT_W-1:0] count_q     [NUM_VCS];
-  egress_entry_t                front       [NUM_VCS];
+  sw_egress_entry_t                write_entry;
+  logic             [VC_IDX_W-1:0] write_index;
+  logic             [ NUM_VCS-1:0] write_vc;
+  logic             [ NUM_VCS-1:0] pop_vc;
+  logic             [   PTR_W-1:0] wr_ptr_q    [NUM_VCS];
+  logic             [   PTR_W-1:0] rd_ptr_q    [NUM_VCS];
+  logic             [CREDIT_W-1:0] count_q     [NUM_VCS];
+  sw_egress_entry_t                front       [NUM_VCS];
 
   assign write_entry = '{
           head: ej_flit_i.head,
@@ -77,7 +69,7 @@ module sw_ni_egress
         .rd_data_o(read_data)
     );
 
-    assign front[v] = egress_entry_t'(read_data);
+    assign front[v] = sw_egress_entry_t'(read_data);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -133,14 +125,14 @@ module sw_ni_egress
   // --------------------------------------------------------------------------
   // Move into the output stage
   // --------------------------------------------------------------------------
-  logic                         out_valid_q;
-  logic                         streaming_q;
-  logic          [VC_IDX_W-1:0] cur_vc_q;
-  logic                         load_ok;
-  logic          [VC_IDX_W-1:0] sel_vc;
-  logic                         sel_valid;
-  logic                         move;
-  egress_entry_t                moved;
+  logic                            out_valid_q;
+  logic                            streaming_q;
+  logic             [VC_IDX_W-1:0] cur_vc_q;
+  logic                            load_ok;
+  logic             [VC_IDX_W-1:0] sel_vc;
+  logic                            sel_valid;
+  logic                            move;
+  sw_egress_entry_t                moved;
 
   // The output stage is refilled in the cycle its flit is taken
   assign load_ok   = !out_valid_q || m_axis_tready_i;

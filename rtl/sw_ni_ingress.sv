@@ -41,20 +41,15 @@ module sw_ni_ingress
   localparam logic [CREDIT_W-1:0] CREDIT_MAX = CREDIT_W'(VC_DEPTH);
   localparam sw_state_word_t RESET_WORD = reset_state_word(MZ);
 
-  typedef enum logic [1:0] {
-    INGRESS_IDLE = 2'd0,
-    INGRESS_SEND = 2'd1,
-    INGRESS_DROP = 2'd2
-  } ingress_state_e;
 
   // --------------------------------------------------------------------------
   // Adopted state word
   // --------------------------------------------------------------------------
-  ingress_state_e             state_q;
-  logic                       at_boundary;
-  sw_mode_e                   adopt_mode;
-  logic           [LTH_W-1:0] adopt_lth;
-  logic                       adopt_epoch;
+  sw_ingress_state_e             state_q;
+  logic                          at_boundary;
+  sw_mode_e                      adopt_mode;
+  logic              [LTH_W-1:0] adopt_lth;
+  logic                          adopt_epoch;
 
   // Dropping the rest of a cut or misaddressed packet counts as a boundary
   assign at_boundary = (state_q != INGRESS_SEND);
@@ -100,16 +95,16 @@ module sw_ni_ingress
   assign dest     = sw_coord_t'(s_axis_tdest_i);
   assign dest_bad = (32'(dest.x) >= MX) || (32'(dest.y) >= MY) || (32'(dest.z) >= MZ);
 
-  logic                              accept;
-  logic                              keep;
-  logic                              keep_head;
-  logic                              keep_tail;
-  logic                              runt;
-  logic                              cut;
-  logic                              misrouted;
-  ingress_state_e                    state_d;
-  logic           [BEAT_COUNT_W-1:0] beat_count_d;
-  logic           [BEAT_COUNT_W-1:0] beat_count_q;
+  logic                                 accept;
+  logic                                 keep;
+  logic                                 keep_head;
+  logic                                 keep_tail;
+  logic                                 runt;
+  logic                                 cut;
+  logic                                 misrouted;
+  sw_ingress_state_e                    state_d;
+  logic              [BEAT_COUNT_W-1:0] beat_count_d;
+  logic              [BEAT_COUNT_W-1:0] beat_count_q;
 
   assign accept = s_axis_tvalid_i && s_axis_tready_o;
 

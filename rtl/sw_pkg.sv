@@ -137,13 +137,15 @@ package sw_pkg;
     sw_state_word_t state;
   } sw_sb_link_t;
 
+  localparam int unsigned SAMPLE_PERIOD_W = 24;
+
   // Controller configuration, from the register block
   typedef struct packed {
-    logic [TEMP_W-1:0]  t_l;
-    logic [TEMP_W-1:0]  t_s;
-    logic [23:0]        sample_period;
-    logic [FLOOR_W-1:0] floor;
-    logic               enable;
+    logic [TEMP_W-1:0]          t_l;
+    logic [TEMP_W-1:0]          t_s;
+    logic [SAMPLE_PERIOD_W-1:0] sample_period;
+    logic [FLOOR_W-1:0]         floor;
+    logic                       enable;
   } sw_ctrl_cfg_t;
 
   // Controller status, to the register block
@@ -156,6 +158,39 @@ package sw_pkg;
     logic [31:0]       drain_cycles;
     logic [TEMP_W-1:0] temp_max;
   } sw_ctrl_status_t;
+
+  // Configuration after reset
+  localparam sw_ctrl_cfg_t CTRL_CFG_RESET = '{
+      t_l: '1,
+      t_s: '0,
+      sample_period: SAMPLE_PERIOD_W'(1024),
+      floor: FLOOR_W'(64),
+      enable: 1'b1
+  };
+
+  // Routing part of the state word, as the controller holds it
+  typedef struct packed {
+    sw_mode_e         mode;
+    logic [LTH_W-1:0] lth;
+  } sw_route_state_t;
+
+  // --------------------------------------------------------------------------
+  // Network interface
+  // --------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    INGRESS_IDLE = 2'd0,
+    INGRESS_SEND = 2'd1,
+    INGRESS_DROP = 2'd2
+  } sw_ingress_state_e;
+
+  // Egress buffer entry; source and class are meaningful on heads only
+  typedef struct packed {
+    logic                   head;
+    logic                   tail;
+    sw_coord_t              src;
+    logic                   msg_class;
+    logic [FLIT_DATA_W-1:0] data;
+  } sw_egress_entry_t;
 
   // --------------------------------------------------------------------------
   // APB

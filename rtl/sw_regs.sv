@@ -6,6 +6,7 @@
 
 module sw_regs
   import sw_pkg::*;
+  import sw_reg_pkg::*;
 #(
     parameter int unsigned MX            = 8,
     parameter int unsigned MY            = 8,
@@ -43,104 +44,6 @@ module sw_regs
 );
 
   // --------------------------------------------------------------------------
-  // Register map
-  // --------------------------------------------------------------------------
-  localparam int unsigned WORD_W = APB_ADDR_W - 2;
-  localparam int unsigned STRB_W = APB_DATA_W / 8;
-  localparam int unsigned ERR_COUNT_W = 16;
-  localparam int unsigned PERIOD_W = $bits(cfg_o.sample_period);
-
-  typedef enum logic [WORD_W-1:0] {
-    REG_ID             = WORD_W'('h000 >> 2),
-    REG_NODE           = WORD_W'('h004 >> 2),
-    REG_STATE          = WORD_W'('h008 >> 2),
-    REG_IRQ_STATUS     = WORD_W'('h00C >> 2),
-    REG_IRQ_ENABLE     = WORD_W'('h010 >> 2),
-    REG_ERR_RUNT       = WORD_W'('h014 >> 2),
-    REG_ERR_LONG       = WORD_W'('h018 >> 2),
-    REG_ERR_DEST       = WORD_W'('h01C >> 2),
-    REG_THRESH         = WORD_W'('h020 >> 2),
-    REG_SAMPLE_PERIOD  = WORD_W'('h024 >> 2),
-    REG_THROTTLE_FLOOR = WORD_W'('h028 >> 2),
-    REG_CTRL           = WORD_W'('h02C >> 2),
-    REG_CTRL_STATUS    = WORD_W'('h030 >> 2),
-    REG_STATE_CHANGES  = WORD_W'('h034 >> 2),
-    REG_DRAIN_CYCLES   = WORD_W'('h038 >> 2),
-    REG_TEMP_MAX       = WORD_W'('h03C >> 2)
-  } reg_e;
-
-  typedef enum int unsigned {
-    IRQ_RUNT        = 0,
-    IRQ_LONG        = 1,
-    IRQ_DEST        = 2,
-    IRQ_THROTTLE    = 3,
-    IRQ_DRAIN_STALL = 4,
-    IRQ_COUNT       = 5
-  } irq_e;
-
-  localparam logic [15:0] ID_MAGIC = 16'h5357;
-  localparam logic [7:0] ID_VERSION = 8'h01;
-
-  // Reset values
-  localparam logic [TEMP_W-1:0] T_L_RESET = '1;
-  localparam logic [TEMP_W-1:0] T_S_RESET = '0;
-  localparam logic [PERIOD_W-1:0] PERIOD_RESET = PERIOD_W'(1024);
-  localparam logic [FLOOR_W-1:0] FLOOR_RESET = FLOOR_W'(64);
-  localparam sw_ctrl_cfg_t CFG_RESET = '{
-      t_l: T_L_RESET,
-      t_s: T_S_RESET,
-      sample_period: PERIOD_RESET,
-      floor: FLOOR_RESET,
-      enable: 1'b1
-  };
-
-  // Field layouts, most significant first
-  typedef struct packed {
-    logic [7:0]     reserved;
-    logic [Z_W-1:0] mz_minus_1;
-    logic [Y_W-1:0] my_minus_1;
-    logic [X_W-1:0] mx_minus_1;
-    logic [4:0]     reserved_low;
-    logic           root;
-    logic           nonminimal_en;
-    logic           thermal_en;
-    sw_coord_t      coord;
-  } node_reg_t;
-
-  typedef struct packed {
-    logic [5:0]        reserved;
-    logic [TEMP_W-1:0] temp;
-    logic [6:0]        reserved_low;
-    logic              throttle_active;
-    logic              ni_epoch;
-    logic              throttle;
-    logic              drained;
-    logic              epoch;
-    logic [LTH_W-1:0]  lth;
-    sw_mode_e          mode;
-  } state_reg_t;
-
-  typedef struct packed {
-    logic [5:0]        reserved;
-    logic [TEMP_W-1:0] t_s;
-    logic [5:0]        reserved_low;
-    logic [TEMP_W-1:0] t_l;
-  } thresh_reg_t;
-
-  typedef struct packed {
-    logic [5:0]        reserved;
-    logic [TEMP_W-1:0] last_max;
-    logic [6:0]        reserved_low;
-    logic              drain_stall;
-    logic              change_held;
-    logic              throttle;
-    logic              drained;
-    logic              epoch;
-    logic [LTH_W-1:0]  lth;
-    sw_mode_e          mode;
-  } ctrl_status_reg_t;
-
-  // --------------------------------------------------------------------------
   // Node identity
   // --------------------------------------------------------------------------
   logic is_root;
@@ -152,47 +55,47 @@ module sw_regs
   // --------------------------------------------------------------------------
   // APB phases
   // --------------------------------------------------------------------------
-  logic setup;
-  logic access;
-  reg_e reg_sel;
-  logic in_map;
+  logic    setup;
+  logic    access;
+  sw_reg_e reg_sel;
+  logic    in_map;
 
   assign setup   = psel_i && !penable_i;
   assign access  = psel_i && penable_i;
-  assign reg_sel = reg_e'(paddr_i[APB_ADDR_W-1:2]);
+  assign reg_sel = sw_reg_e'(paddr_i[APB_ADDR_W-1:2]);
   assign in_map  = (paddr_i[APB_ADDR_W-1:2] <= WORD_W'(REG_TEMP_MAX));
 
   // --------------------------------------------------------------------------
   // Registers
   // --------------------------------------------------------------------------
-  sw_ctrl_cfg_t                       cfg_q;
-  logic             [  IRQ_COUNT-1:0] irq_status_d;
-  logic             [  IRQ_COUNT-1:0] irq_status_q;
-  logic             [  IRQ_COUNT-1:0] irq_enable_d;
-  logic             [  IRQ_COUNT-1:0] irq_enable_q;
-  logic                               irq_d;
-  logic                               irq_q;
-  logic             [ERR_COUNT_W-1:0] err_runt_q;
-  logic             [ERR_COUNT_W-1:0] err_long_q;
-  logic             [ERR_COUNT_W-1:0] err_dest_q;
-  logic                               throttle_seen_q;
-  logic                               setup_seen_q;
-  logic             [ APB_DATA_W-1:0] prdata_d;
-  logic             [ APB_DATA_W-1:0] prdata_q;
-  logic                               pslverr_d;
-  logic                               pslverr_q;
+  sw_ctrl_cfg_t                          cfg_q;
+  logic                [  IRQ_COUNT-1:0] irq_status_d;
+  logic                [  IRQ_COUNT-1:0] irq_status_q;
+  logic                [  IRQ_COUNT-1:0] irq_enable_d;
+  logic                [  IRQ_COUNT-1:0] irq_enable_q;
+  logic                                  irq_d;
+  logic                                  irq_q;
+  logic                [ERR_COUNT_W-1:0] err_runt_q;
+  logic                [ERR_COUNT_W-1:0] err_long_q;
+  logic                [ERR_COUNT_W-1:0] err_dest_q;
+  logic                                  throttle_seen_q;
+  logic                                  setup_seen_q;
+  logic                [ APB_DATA_W-1:0] prdata_d;
+  logic                [ APB_DATA_W-1:0] prdata_q;
+  logic                                  pslverr_d;
+  logic                                  pslverr_q;
 
   // --------------------------------------------------------------------------
   // Read data and access checks, captured in the setup phase
   // --------------------------------------------------------------------------
-  node_reg_t                          node_value;
-  state_reg_t                         state_value;
-  ctrl_status_reg_t                   ctrl_status_value;
-  thresh_reg_t                        thresh_value;
-  thresh_reg_t                        thresh_write;
-  logic             [ APB_DATA_W-1:0] read_value;
-  logic                               read_only;
-  logic                               refused;
+  sw_node_reg_t                          node_value;
+  sw_state_reg_t                         state_value;
+  sw_ctrl_status_reg_t                   ctrl_status_value;
+  sw_thresh_reg_t                        thresh_value;
+  sw_thresh_reg_t                        thresh_write;
+  logic                [ APB_DATA_W-1:0] read_value;
+  logic                                  read_only;
+  logic                                  refused;
 
   always_comb begin
     node_value               = '0;
@@ -235,7 +138,7 @@ module sw_regs
     thresh_value.t_s = cfg_q.t_s;
   end
 
-  assign thresh_write = thresh_reg_t'(pwdata_i);
+  assign thresh_write = sw_thresh_reg_t'(pwdata_i);
 
   always_comb begin
     read_value = '0;
@@ -278,7 +181,7 @@ module sw_regs
       end
       REG_SAMPLE_PERIOD: begin
         read_value = APB_DATA_W'(cfg_q.sample_period);
-        refused    = (pwdata_i[PERIOD_W-1:0] == '0);
+        refused    = (pwdata_i[SAMPLE_PERIOD_W-1:0] == '0);
       end
       REG_THROTTLE_FLOOR: begin
         read_value = APB_DATA_W'(cfg_q.floor);
@@ -413,7 +316,7 @@ module sw_regs
   // --------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cfg_q <= CFG_RESET;
+      cfg_q <= CTRL_CFG_RESET;
     end else if (ctrl_write) begin
       unique case (reg_sel)
         REG_THRESH: begin
@@ -421,7 +324,7 @@ module sw_regs
           cfg_q.t_s <= thresh_write.t_s;
         end
         REG_SAMPLE_PERIOD: begin
-          cfg_q.sample_period <= pwdata_i[PERIOD_W-1:0];
+          cfg_q.sample_period <= pwdata_i[SAMPLE_PERIOD_W-1:0];
         end
         REG_THROTTLE_FLOOR: begin
           cfg_q.floor <= pwdata_i[FLOOR_W-1:0];
@@ -471,7 +374,7 @@ module sw_regs
   `SW_ASSERT(a_thresholds_ordered, cfg_q.t_s < cfg_q.t_l)
   `SW_ASSERT(a_period_nonzero, cfg_q.sample_period != '0)
   `SW_ASSERT(a_floor_nonzero, cfg_q.floor != '0)
-  `SW_ASSERT(a_cfg_fixed_off_root, !ctrl_active |-> (cfg_q == CFG_RESET))
+  `SW_ASSERT(a_cfg_fixed_off_root, !ctrl_active |-> (cfg_q == CTRL_CFG_RESET))
   `SW_ASSERT(a_err_runt_saturates, $past(err_runt_q)
                                    == ERR_COUNT_MAX |-> err_runt_q == ERR_COUNT_MAX)
   `SW_ASSERT(a_irq_event_sets, irq_event[IRQ_THROTTLE] |=> irq_status_q[IRQ_THROTTLE])
