@@ -44,6 +44,20 @@ UNITS = {
     "sideband": ["rtl/sw_sideband.sv", "rtl/sw_temp_filter.sv"],
 }
 
+# First test tried on each unit's faults, as make arguments from the top
+MESH_TEST = "-C dv test MESH=2x2x2 SEED=1 TEST="
+DEFAULT_TESTS = {
+    "input_unit": MESH_TEST + "mesh_uniform",
+    "route_unit": "-C dv/unit test UNIT=route",
+    "vc_alloc": "-C dv/unit test UNIT=alloc",
+    "sw_alloc": "-C dv/unit test UNIT=alloc",
+    "output_unit": MESH_TEST + "mesh_uniform",
+    "ni": MESH_TEST + "ni_errors",
+    "regs": MESH_TEST + "apb_registers",
+    "ctrl": MESH_TEST + "flip_corners",
+    "sideband": "-C dv/unit test UNIT=sideband",
+}
+
 # ----------------------------------------------------------------------------
 # Fault operators, tried in this order
 # ----------------------------------------------------------------------------
@@ -61,13 +75,17 @@ OPERATORS = [
     ("drop_not", r"!(?=[\w(])", ""),
     ("drop_invert", r"~(?=[\w(])", ""),
     ("bitand_to_or", r"(?<![&])&(?![&])", "|"),
-    ("hold_register", r"(\b\w+_q\b)(\s*<=\s*)[^;]+;", r"\1\2\1;"),
+    ("hold_register", r"(\b\w+_q\b)(\s*<=\s*)(?=[^;]*\b[a-z]\w*)[^;]+;", r"\1\2\1;"),
 ]
 
-CONTROL_WORDS = re.compile(
-    r"\b(if|else|case)\b|==|!=|&&|\|\||valid|grant|credit|count|state|ptr|owns|req|idle|"
-    r"epoch|drained|tail|head|ready|busy|pending|age|throttle|token|sel"
+# A line whose assignment target names one of these words is datapath; every
+# other drawn line is control logic
+DATA_WORDS = re.compile(
+    r"data|header|flit|payload|mask|temp|max|coord|src|dst|value|tid|tuser|partial|word|lth|mode"
 )
+DECLARATION = re.compile(r"^\s*[\w:]+(\s*\[[^\]]*\])*\s+[\w\[\]:, ]+;\s*(//.*)?$")
+LOOP = re.compile(r"^\s*for\s*\(")
+PROPERTY = re.compile(r"\|->|\|=>|\$past|\$stable|\$onehot|\$isunknown|\$changed|\$countones")
 SKIP = re.compile(
     r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|logic|"
     r"function|endfunction|end\b|begin\b|assert|assume|cover|\)|\(|generate|endgenerate|genvar|"
@@ -79,10 +97,14 @@ def eligible_lines(path):
     """Code lines outside assertions that some operator can change."""
     lines = (ROOT / path).read_text().splitlines()
     in_assertions = False
+    depth = 0
     out = []
     for number, text in enumerate(lines, start=1):
         stripped = text.strip()
-        if "SW_ASSERT" in stripped or "SW_ASSUME" in stripped or "SW_COVER" in stripped:
+        code = stripped.split("//")[0]
+        if depth > 0 or re.search(r"`SW_(ASSERT|ASSUME|COVER)", code):
+            depth += code.count("(") - code.count(")")
+            depth = max(depth, 0)
             continue
         if re.match(r"//\s*-+\s*$", stripped):
             continue
@@ -90,10 +112,21 @@ def eligible_lines(path):
             in_assertions = True
         if in_assertions or not stripped or SKIP.match(text):
             continue
+        if DECLARATION.match(text) or LOOP.match(text) or PROPERTY.search(text):
+            continue
+        if re.search(r"\)\s*begin\s*:\s*g_", code) or re.search(r"(?i)<=\s*\S*reset", code):
+            continue
         code = stripped.split("//")[0]
         if any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
             out.append((number, text))
     return out
+
+
+def target_of(text):
+    """Left side of the line's assignment, or nothing for a condition."""
+    code = text.split("//")[0]
+    match = re.match(r"^\s*(?:assign\s+)?([\w.\[\]: +\-']+?)\s*(<=|=|\|=|&=)(?!=)", code)
+    return match.group(1) if match else ""
 
 
 def mutate(text, seed_index):
@@ -157,7 +190,7 @@ def draw(args):
             for number, text in eligible_lines(path):
                 if (path, str(number)) in taken:
                     continue
-                kind = "control" if CONTROL_WORDS.search(text.split("//")[0]) else "data"
+                kind = "data" if DATA_WORDS.search(target_of(text)) else "control"
                 pools[kind].append(f"{unit}|{path}|{number}")
 
     next_id = 1 + max((int(row["id"]) for row in rows), default=0)
@@ -183,7 +216,7 @@ def draw(args):
                     "old": text.strip(),
                     "new": new.strip(),
                     "test": args.test_for.get(unit, ""),
-                    "in_ci": "no",
+                    "in_ci": "yes",
                 }
             )
             next_id += 1
@@ -227,7 +260,7 @@ def run_one(row, keep):
         log.write_text(build.stdout + build.stderr)
         return row, "does not build", str(log.relative_to(ROOT))
 
-    command = f"make -C dv test {row['test']}"
+    command = f"make {row['test']}"
     with log.open("w") as handle:
         result = subprocess.run(
             command, shell=True, cwd=work, stdout=handle, stderr=subprocess.STDOUT
@@ -281,7 +314,7 @@ def main():
     run_parser.add_argument("--keep", action="store_true")
     args = parser.parse_args()
     if args.command == "draw":
-        args.test_for = {}
+        args.test_for = DEFAULT_TESTS
         draw(args)
         return 0
     return run(args)
