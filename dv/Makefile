@@ -82,7 +82,12 @@ REGRESSION := \
   drain_latency:4x4x4:2:1:1:0 \
   flip_corners:2x2x2:1:1:1:0 \
   throttle:2x2x2:1:1:1:0 \
-  thermal_loop:2x2x2:1:1:1:0
+  thermal_loop:2x2x2:1:1:1:0 \
+  drain_while_dropping:2x2x2:1:1:1:0 \
+  drain_while_dropping:4x4x4:2:1:1:0 \
+  reset_thermal:2x2x2:1:1:1:0 \
+  flip_corners:2x2x2:1:1:0:0 \
+  thermal_loop:2x2x2:1:1:0:0
 
 # Runs that fail against the specification and stay in as known issues, each
 # with a line in the known-issues list of the test plan

@@ -6,8 +6,9 @@ import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from mesh_env import MeshEnv, TestFailure
+from sw_model.packets import KIND_DEST, KIND_LONG
 from sw_model.regulation import Regulation
-from sw_model.routing import MODE_THB, MODE_TRB
+from sw_model.routing import MODE_THB, MODE_TRB, pack_coord
 from sw_model.thermal import ThermalPlant
 from top_ni import (
     REG_CTRL_STATUS,
@@ -493,3 +494,178 @@ async def temperature(dut):
     env.check()
     if failures:
         raise TestFailure("; ".join(failures))
+
+
+# -----------------------------------------------------------------------------
+# Adoption while the NI drops beats
+# -----------------------------------------------------------------------------
+async def count_beats(env: MeshEnv, node: int, counter: dict) -> None:
+    edge = RisingEdge(env.dut.clk_i)
+    while True:
+        await edge
+        if (int(env.dut.mon_in_fire.value) >> node) & 1:
+            counter["beats"] += 1
+
+
+@cocotb.test()
+async def drain_while_dropping(dut):
+    """An NI that drops the beats of an over-long packet after its tail, or of
+    a packet with a bad destination whose source has paused, must adopt a
+    flip and let the drain finish within the bound."""
+    env = MeshEnv(dut)
+    needs_thermal(env)
+    await env.start()
+    mid, hot = 300, 600
+    await configure(env, 500, 200, 16)
+    drive_all(env, mid)
+    # The first sample after reset comes after the reset sample period
+    await ClockCycles(dut.clk_i, 1100)
+    node = env.num_nodes - 1
+    lines = []
+    failures = []
+
+    # Over-long packet of 240 beats, sent at about one beat in three cycles
+    source = env.sources[node]
+    source.set_pause_generator(bool_cycle([True, True, False]))
+    counter = {"beats": 0}
+    counting = cocotb.start_soon(count_beats(env, node, counter))
+    packet = env.random_packet(node, 0, length=240, kind=KIND_LONG)
+    env.send(packet)
+    for _ in range(2000):
+        await RisingEdge(dut.clk_i)
+        if packet.tail_cycle is not None:
+            break
+    if packet.tail_cycle is None:
+        raise TestFailure("watchdog: the cut over-long packet was not delivered")
+    latency, line = await measure_flip(env, True, mid, hot, "over-long packet dropping")
+    dropping = not source.idle()
+    line += ", beats accepted at the drain %d of 240" % counter["beats"]
+    lines.append(line)
+    if not dropping:
+        failures.append("the over-long packet ended before the drain: " + line)
+    if latency > drain_bound(env):
+        failures.append(line)
+    source.clear_pause_generator()
+    source.pause = False
+    await env.wait_delivered(4000)
+    while not source.idle():
+        await RisingEdge(dut.clk_i)
+    counting.kill()
+
+    # Packet with a bad destination, its source paused after three beats
+    counter["beats"] = 0
+    counting = cocotb.start_soon(count_beats(env, node, counter))
+    mx, my, mz = env.mesh
+    outside = pack_coord((0, 0, mz)) if mz < 4 else pack_coord((mx, 0, 0))
+    packet = env.factory.make(env.coord(node), env.coord(0), 0, 12, KIND_DEST, outside)
+    env.send(packet)
+    for _ in range(200):
+        await RisingEdge(dut.clk_i)
+        if counter["beats"] >= 3:
+            source.pause = True
+            break
+    if not source.pause:
+        raise TestFailure("watchdog: bad-destination packet was not accepted")
+    latency, line = await measure_flip(env, True, mid, hot, "bad destination paused")
+    line += ", beats accepted at the drain %d of 12" % counter["beats"]
+    lines.append(line)
+    if source.idle():
+        failures.append("the paused packet ended before the drain: " + line)
+    if latency > drain_bound(env):
+        failures.append(line)
+    source.pause = False
+    while not source.idle():
+        await RisingEdge(dut.clk_i)
+    counting.kill()
+    await env.wait_delivered(4000)
+
+    write_measurement("drain_while_dropping", lines)
+    env.check()
+    if failures:
+        raise TestFailure("; ".join(failures))
+
+
+def bool_cycle(pattern):
+    while True:
+        yield from pattern
+
+
+# -----------------------------------------------------------------------------
+# Reset during a pending drain and with the throttle engaged
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def reset_thermal(dut):
+    """A reset in mid-traffic while a drain is pending, and again while the
+    throttle is engaged, returns the controller and every node to the reset
+    state, and traffic after it is delivered."""
+    env = MeshEnv(dut)
+    needs_thermal(env)
+    await env.start()
+    mz = env.mesh[2]
+    mid, hot = 300, 600
+    reset_status = (mz << 1) | (1 << 5)
+    problems = []
+
+    async def after_reset(label):
+        lost = env.forget_traffic()
+        await env.release_reset()
+        status = await env.apb_read(ROOT, REG_CTRL_STATUS)
+        if status & 0x7F != reset_status:
+            problems.append("%s: CTRL_STATUS 0x%x after reset, expected 0x%x"
+                            % (label, status, reset_status))
+        thresh = await env.apb_read(ROOT, REG_THRESH)
+        if thresh != 0x3FF:
+            problems.append("%s: THRESH 0x%x after reset" % (label, thresh))
+        word = env.ctrl_word
+        if word is None or word.throttle or word.epoch or not word.drained or word.mode != MODE_TRB:
+            problems.append("%s: state word %s after reset" % (label, word))
+        env.log.info("%s: reset dropped %d packets", label, lost)
+        feeders = [cocotb.start_soon(feed(env, k, 6, uniform_dst(env), 3))
+                   for k in range(env.num_nodes)]
+        for task in feeders:
+            await task
+        await env.wait_delivered(20000)
+
+    # Drain pending: a source paused inside its packet holds the old set busy
+    await configure(env, 500, 200, 16)
+    drive_all(env, mid)
+    await ClockCycles(dut.clk_i, 1100)
+    feeders = [cocotb.start_soon(feed(env, k, 40, uniform_dst(env), 2))
+               for k in range(env.num_nodes - 1)]
+    src = env.num_nodes - 1
+    source = env.sources[src]
+    env.send(env.random_packet(src, ROOT, length=8))
+    await ClockCycles(dut.clk_i, 3)
+    source.pause = True
+    before = env.ctrl_word
+    drive_all(env, hot)
+    await wait_word(env, lambda w: w.epoch != before.epoch, 4000, "flip")
+    drive_all(env, mid)
+    await ClockCycles(dut.clk_i, 40)
+    if env.ctrl_word.drained:
+        problems.append("drained while a paused packet of the old epoch was upstream")
+    for task in feeders:
+        task.cancel()
+    await env.assert_reset(4)
+    source.pause = False
+    await after_reset("pending drain")
+
+    # Throttle engaged: hot samples walk L_th down to 0, the next one throttles
+    await configure(env, 500, 200, 16)
+    drive_all(env, hot)
+    feeders = [cocotb.start_soon(feed(env, k, 200, uniform_dst(env), 2))
+               for k in range(env.num_nodes)]
+    await wait_word(env, lambda w: w.throttle, 20000, "throttle")
+    await ClockCycles(dut.clk_i, 50)
+    for task in feeders:
+        task.cancel()
+    await env.assert_reset(4)
+    drive_all(env, mid)
+    await after_reset("throttle engaged")
+    local = await env.apb_read(src, REG_STATE)
+    if local & (1 << 8):
+        problems.append("local throttle still active after reset")
+
+    env.check()
+    if problems:
+        raise TestFailure("; ".join(problems))
