@@ -289,3 +289,28 @@ Parameters: ``MX``, ``MY``, ``MZ``, ``THERMAL_EN``, ``NONMINIMAL_EN``.
 All four take ``clk_i`` and ``rst_ni``, and sw_sideband, sw_ctrl and sw_regs
 take ``MX``, ``MY`` and ``MZ``. sw_regs also takes ``node_coord_i``,
 ``THERMAL_EN`` and ``NONMINIMAL_EN``.
+
+4. Unit datasheets
+==================
+
+Each unit has a datasheet of its own in the ``doc/units`` folder, which gives
+its internal structure, registers, timing and assertions. They are listed
+below.
+
+.. table:: Unit datasheets
+
+   ============================================  =====================================
+   Datasheet                                     Units
+   ============================================  =====================================
+   Input Unit                                    sw_input_unit
+   Route Unit                                    sw_route_fn, sw_route_unit
+   Allocators                                    sw_age_arbiter, sw_vc_alloc,
+                                                 sw_sw_alloc
+   Router Top, Output Unit, Crossbar and Fabric  sw_router, sw_output_unit, sw_xbar,
+                                                 sw_node, sw_mesh
+   Network Interface                             sw_ni and its parts
+   Register Block and Regulation Controller      sw_regs, sw_ctrl
+   Sideband Node                                 sw_sideband, sw_temp_filter
+   Unit Testbenches                              Tests of the route unit, allocators
+                                                 and sideband node
+   ============================================  =====================================

@@ -468,7 +468,8 @@ that epoch.
 
 Each node computes idle[s] for epoch set s. It is true when all of the
 following hold: the NI's adopted epoch differs from s and no packet of set s
-is part-way through the NI ingress; every input VC of set s is empty on all
+is part-way through the NI ingress, including an accepted beat of set s that
+still waits for a credit; every input VC of set s is empty on all
 seven ports; every output credit counter of set s, the local port included, is
 at five; the NI egress output stage holds no flit of set s; and the NI's credits
 toward its router for set s are at five. A flit on a link or a credit in flight
@@ -583,6 +584,8 @@ cycle, the outcome is as follows.
    THRESH write and a sample                              The sample uses the old thresholds
    SAMPLE_PERIOD write                                    The new period starts at the next sample
    A sample and drain confirmation                        The sample sees the change as unconfirmed
+   A sample and the application of a held change          The held change is applied first, and the
+                                                          sample sees it as unconfirmed
    =====================================================  =============================================
 
 11. Reset

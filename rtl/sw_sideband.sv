@@ -167,5 +167,16 @@ module sw_sideband
   `SW_ASSERT(a_depth_in_tree, 32'(depth) <= TREE_DEPTH)
   `SW_ASSERT(a_own_flag_gates_partial, (partial_q.idle & ~$past(own_idle)) == '0)
   `SW_ASSERT(a_no_parent_at_root, is_root == (parent_port == PORT_LOCAL))
+  `SW_ASSERT(a_coord_in_mesh,
+             32'(node_coord_i.x) < MX && 32'(node_coord_i.y) < MY && 32'(node_coord_i.z) < MZ)
+  `SW_ASSERT_KNOWN(a_root_idle_known, root_idle_o)
+
+  // A neighbor sends its partial only to its parent and the word only to its
+  // children, so anything else on sb_i means a miswired or misstrapped mesh
+  for (genvar dir = 0; dir < NUM_DIRS; dir++) begin : g_link_checks
+    `SW_ASSERT(a_partial_only_from_child, (sb_i[dir].partial != '0) |-> child[dir])
+    `SW_ASSERT(a_word_only_from_parent,
+               (sb_i[dir].state != '0) |-> !is_root && (dir == int'(parent_port)))
+  end
 
 endmodule

@@ -1,0 +1,105 @@
+# ============================================================================
+# Makefile : Murphi models of the epoch flip and drain barrier
+# ============================================================================
+
+BUILD      ?= ../../build/murphi
+RUMUR      ?= rumur
+CC         ?= cc
+CFLAGS     := -O2 -mcx16
+THREADS    ?= 2
+TIME_LIMIT ?= 300
+
+# ----------------------------------------------------------------------------
+# Runs
+# ----------------------------------------------------------------------------
+# A run is model.config. The config sets constants of the model, and a
+# mutant config clears one rule of the protocol and must fail with the
+# message given for it.
+
+PASS_RUNS := epoch_barrier.base \
+             drain_pipeline.mesh221 \
+             drain_pipeline.mesh411
+
+FAIL_RUNS := epoch_barrier.drop_not_boundary \
+             epoch_barrier.no_output_stage \
+             epoch_barrier.no_open_packet \
+             epoch_barrier.no_credits \
+             epoch_barrier.no_hold \
+             drain_pipeline.no_equalize
+
+SET = -e 's/^\(  $(1) *: *\)[^;]*;/\1$(2);/'
+
+config.base              :=
+config.mesh221           := $(call SET,MX,2) $(call SET,MY,2) $(call SET,MZ,1)
+config.mesh411           := $(call SET,MX,4) $(call SET,MY,1) $(call SET,MZ,1)
+config.drop_not_boundary := $(call SET,DROP_IS_BOUNDARY,false)
+config.no_output_stage   := $(call SET,IDLE_HAS_OUTPUT_STAGE,false)
+config.no_open_packet    := $(call SET,IDLE_HAS_OPEN_PACKET,false)
+config.no_credits        := $(call SET,IDLE_HAS_CREDITS,false)
+config.no_hold           := $(call SET,HOLD_PENDING_CHANGE,false)
+config.no_equalize       := $(config.mesh221) $(call SET,EQUALIZE,false) \
+                            -e 's/^  (bit(partial_q, 0)/  true | (bit(partial_q, 0)/'
+
+expect.drop_not_boundary := liveness property "drain confirmed" violated
+expect.no_output_stage   := invariant "drained only when the old set is empty" failed
+expect.no_open_packet    := invariant "drained only when the old set is empty" failed
+expect.no_credits        := invariant "drained only when the old set is empty" failed
+expect.no_hold           := change applied before the drain was confirmed
+expect.no_equalize       := invariant "drained only after the old set is empty" failed
+
+deadlock.epoch_barrier  := stuttering
+deadlock.drain_pipeline := stuck
+
+model  = $(firstword $(subst ., ,$(1)))
+config = $(lastword $(subst ., ,$(1)))
+
+# ----------------------------------------------------------------------------
+# Targets
+# ----------------------------------------------------------------------------
+.PHONY: all clean
+.SECONDARY:
+.SECONDEXPANSION:
+
+# Each verifier already runs THREADS threads
+.NOTPARALLEL:
+
+all: $(PASS_RUNS:%=$(BUILD)/%.pass) $(FAIL_RUNS:%=$(BUILD)/%.fail)
+	@echo "$(words $(PASS_RUNS)) models passed, $(words $(FAIL_RUNS)) mutant copies failed as expected"
+
+$(BUILD)/%.m: $$(call model,$$*).m | $(BUILD)
+	sed -e '1s/^//' $(config.$(call config,$*)) $< > $@
+
+$(BUILD)/%.c: $(BUILD)/%.m
+	$(RUMUR) --threads $(THREADS) \
+	  --deadlock-detection $(deadlock.$(call model,$*)) --output $@ $<
+
+$(BUILD)/%.bin: $(BUILD)/%.c
+	$(CC) $(CFLAGS) -o $@ $< -lpthread
+
+# The verifier exits 0 only when it found no error and every cover was hit
+$(BUILD)/%.pass: $(BUILD)/%.bin
+	@rm -f $@
+	@status=0; timeout $(TIME_LIMIT) $< > $(BUILD)/$*.log 2>&1 || status=$$?; \
+	grep "states, " $(BUILD)/$*.log | sed 's/^[[:space:]]*/$*: /'; \
+	if [ $$status -ne 0 ]; then \
+	  echo "FAIL $*: exit $$status, see $(BUILD)/$*.log"; exit 1; fi; \
+	grep -q "No error found" $(BUILD)/$*.log || { echo "FAIL $*: no result"; exit 1; }; \
+	grep -q "^[[:space:]]*[1-9][0-9]* states, " $(BUILD)/$*.log || \
+	  { echo "FAIL $*: no state explored"; exit 1; }
+	@touch $@
+
+$(BUILD)/%.fail: $(BUILD)/%.bin
+	@rm -f $@
+	@status=0; timeout $(TIME_LIMIT) $< > $(BUILD)/$*.log 2>&1 || status=$$?; \
+	if [ $$status -ne 1 ]; then \
+	  echo "FAIL $*: mutant copy exited $$status"; exit 1; fi; \
+	grep -q '$(expect.$(call config,$*))' $(BUILD)/$*.log || \
+	  { echo "FAIL $*: expected '$(expect.$(call config,$*))'"; exit 1; }; \
+	echo "$*: failed as expected ($(expect.$(call config,$*)))"
+	@touch $@
+
+$(BUILD):
+	mkdir -p $@
+
+clean:
+	rm -rf $(BUILD)
