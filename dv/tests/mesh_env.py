@@ -246,7 +246,28 @@ class MeshEnv:
                     self.sb.epoch_flip(self.cycle, word.epoch)
                 if word.drained and not old.drained:
                     self.sb.drained_set(self.cycle, word.epoch)
+                    self._check_links_clear(word.epoch ^ 1, valids)
             self.ctrl_word = word
+
+    def _check_links_clear(self, old_epoch: int, valids: int) -> None:
+        """No flit or credit of the old epoch set may be on a link when the
+        drain is confirmed."""
+        link = 0
+        while valids:
+            if valids & 1 and (int(self._vc_handles[link].value) >> 1) == old_epoch:
+                self.sb.error(self.cycle, "drained with an old-epoch flit on link %d" % link)
+            valids >>= 1
+            link += 1
+        credits = int(self.dut.mon_credit_valid.value)
+        link = 0
+        while credits:
+            if credits & 1:
+                k, port = divmod(link, NUM_DIRS)
+                credit = int(self.dut.u_mesh.link_credit[k][port].value)
+                if ((credit & 0x3) >> 1) == old_epoch:
+                    self.sb.error(self.cycle, "drained with an old-epoch credit on link %d" % link)
+            credits >>= 1
+            link += 1
 
     async def _collect(self, k: int) -> None:
         sink = self.sinks[k]

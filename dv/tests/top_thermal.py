@@ -669,3 +669,61 @@ async def reset_thermal(dut):
     env.check()
     if problems:
         raise TestFailure("; ".join(problems))
+
+
+# -----------------------------------------------------------------------------
+# Drain held by a blocked destination
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def drain_backpressure(dut):
+    """Old-epoch flits held by a destination whose TREADY is low: first one
+    packet whose tail waits in the egress output stage, then a backed-up path
+    with an over-long packet still inside the far NI at the flip. Drained must
+    stay low until they are delivered, and then follow within the bound."""
+    env = MeshEnv(dut)
+    needs_thermal(env)
+    await env.start()
+    mid, hot, cool = 300, 600, 100
+    await configure(env, 500, 200, 16)
+    drive_all(env, mid)
+    await ClockCycles(dut.clk_i, 1100)
+    far = env.num_nodes - 1
+    sink = env.sinks[ROOT]
+    lines = []
+    failures = []
+
+    async def hold_then_release(cycles):
+        await ClockCycles(dut.clk_i, cycles)
+        if env.ctrl_word.drained:
+            failures.append("drained while the destination still held old flits")
+        sink.pause = False
+
+    # One packet whose tail waits in the root's egress output stage
+    sink.pause = True
+    env.send(env.random_packet(far, ROOT, length=4, msg_class=0))
+    await ClockCycles(dut.clk_i, 60)
+    latency, line = await measure_flip(env, True, mid, hot, "tail in the output stage",
+                                       during=lambda: hold_then_release(200))
+    lines.append(line)
+    if latency > drain_bound(env):
+        failures.append(line)
+    await env.wait_delivered(4000)
+
+    # The path to the root backs up into the far NI, which holds an
+    # over-long packet at the flip
+    sink.pause = True
+    for _ in range(6):
+        env.send(env.random_packet(far, ROOT, length=8, msg_class=1))
+    env.send(env.random_packet(far, ROOT, length=20, msg_class=1, kind=KIND_LONG))
+    await ClockCycles(dut.clk_i, 200)
+    latency, line = await measure_flip(env, False, mid, cool, "over-long packet in the far NI",
+                                       during=lambda: hold_then_release(300))
+    lines.append(line)
+    if latency > drain_bound(env):
+        failures.append(line)
+    await env.wait_delivered(8000)
+
+    write_measurement("drain_backpressure", lines)
+    env.check()
+    if failures:
+        raise TestFailure("; ".join(failures))
