@@ -236,6 +236,10 @@ The top-level tests are listed below.
                          thermal         unmapped addresses, inactive controller registers
    ====================  ==============  =========================================================  ===============================
 
+The header test (pytest, ``dv/tests/test_reg_header.py``) compiles the C
+register header and checks every register offset, the interrupt bits, the
+reset values and the fields used by the tests against the testbench's map.
+
 The model tests (pytest, ``dv/tests/test_model_*.py``) check the routing
 function against worked cases of each rotation and vertical rule, the
 deadlock check of section 2.2, the regulation table with held changes and the
@@ -253,8 +257,8 @@ The tests of the thermal regulation are listed below.
                                          of the flip and the last old-epoch tail, with an idle
                                          network, with the last ejection long after the flip, and
                                          with the last ejection at the far corner after the flip
-   flip_corners          2×2×2           A tail upstream at the flip, a hot sample while the drain  Corner cases of the
-                                         is pending (throttle, DRAIN_STALL), T_L then T_S crossed   requirements, review
+   flip_corners          2×2×2, also     A tail upstream at the flip, a hot sample while the drain  Corner cases of the
+                         minimal only    is pending (throttle, DRAIN_STALL), T_L then T_S crossed   requirements, review
                                          in one barrier round (held change applied in the cycle     findings 8 and 9
                                          after confirmation), hot-region traffic to layer 0 at
                                          L_th 0
@@ -265,10 +269,18 @@ The tests of the thermal regulation are listed below.
    temperature           2×2×2           Stable codes appear in STATE within eight cycles as read   Sensor filter, section 8.1
                                          over APB, a code that changes every cycle is never taken,
                                          TEMP_MAX is the maximum of all codes
-   thermal_loop          2×2×2           Thermal plant driven by the link traffic, thresholds       Regulation loop
-                                         between its idle and loaded codes; the mesh leaves Tr_B
+   thermal_loop          2×2×2, also     Thermal plant driven by the link traffic, thresholds       Regulation loop
+                         minimal only    between its idle and loaded codes; the mesh leaves Tr_B
                                          under load and returns after cooling, and every change
                                          follows a sample beyond a threshold
+   drain_while_dropping  2×2×2, 4×4×4    A flip while the NI drops the beats of a 240-beat          Review finding 13
+                                         over-long packet after its tail, and while a source is
+                                         paused inside a packet with a bad destination; the drain
+                                         is confirmed within the bound while the beats are still
+                                         being dropped
+   reset_thermal         2×2×2           Reset in mid-traffic while a drain is pending and again    Reset requirements with
+                                         while the throttle is engaged; controller, registers and   thermal regulation
+                                         state word return to reset values, traffic resumes
    ====================  ==============  =========================================================  ===============================
 
 Every test also checks each change of the root's state word as it happens: a
@@ -289,8 +301,8 @@ simulator, by the make target given with each.
    ================================  ==================  ==================  =====================================================
    Zero-load head latency, D = 0     7 cycles            7                   ``make test TEST=latency MESH=4x4x4``
    Zero-load head latency, D = 9     34 cycles           34                  ``make test TEST=latency MESH=4x4x4``
-   Saturation throughput, Tr_B       0.45 flits/node/c   0.407 (not met)     ``make test TEST=saturation MESH=4x4x4``
-   One VC, one class, per link       1 flit/cycle        0.892 (not met)     ``make test TEST=stream``
+   Saturation throughput, Tr_B       0.45 flits/node/c   0.404 (not met)     ``make test TEST=saturation MESH=4x4x4``
+   One VC, one class, per link       1 flit/cycle        1.000               ``make test TEST=stream``
    Two VCs, two classes, per link    1 flit/cycle        1.000               ``make test TEST=stream``
    Drain, idle network, 2×2×2        16 cycles           11                  ``make test TEST=drain_latency``
    Drain, after last ejection        16 cycles           7                   ``make test TEST=drain_latency``
@@ -314,13 +326,32 @@ they are reported but do not fail the regression.
    =============================  ===================================================================
    Run                            Issue
    =============================  ===================================================================
-   stream_2x2x2_1_1_1_0           Back-to-back packets on one VC leave one idle cycle per packet at
-                                  the router output (8/9 flit per cycle with eight-flit packets).
-                                  Alternating classes reach one flit per cycle, so ingress, egress
-                                  and link are not the limit. Section 3.3 hands the VC to the next
-                                  packet in the cycle after the tail is switched.
-   saturation_4x4x4_1_1_1_0       0.407 accepted flits per node per cycle against the target of 0.45.
+   saturation_4x4x4_1_1_1_0       0.404 accepted flits per node per cycle against the target of 0.45.
    =============================  ===================================================================
 
 The following are not covered yet: the simultaneous events of section 10.1,
 saturation of the error counters at 0xFFFF, and line and branch coverage.
+
+7. Planted faults
+=================
+
+The faults below are deliberate test bugs, used only to show that the tests
+catch real faults. Each is a one-line change of the RTL, applied by
+``dv/mutants/mutants.py`` to a copy of the repository under ``build``, never to
+the product sources. The script drew the 30 lines once with shuf across the
+units, half of them in control logic, and gave each the first operator of a
+fixed list that applies to it. The table was committed before any run.
+
+``make mutants`` runs every row and ``make mutants-ci`` the rows marked for
+CI. A fault counts as caught when the named test fails, by a check, an
+assertion or the cycle watchdog. A fault that does not build leaves the
+table. Of the 30 faults, 28 are caught by the test named in their row. Fault
+20 widens a slice that is then truncated to the same bits, and was proved
+equivalent to the design with eqy (``mutants.py prove``). Fault 26 removes the
+reset value of the register that drives TUSER and is waived, with the reason
+in its row.
+
+The table is the CSV file ``dv/mutants/mutants.csv``, with one row per fault:
+its unit, file and line, control or data, the operator, the old and new text,
+the make arguments of the test that catches it, whether CI runs it, and a
+note for a fault that is proved equivalent or waived.

@@ -27,7 +27,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "mutants.csv"
-FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "in_ci"]
+FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "in_ci", "note"]
 
 # ----------------------------------------------------------------------------
 # Units and their files
@@ -217,6 +217,7 @@ def draw(args):
                     "new": new.strip(),
                     "test": args.test_for.get(unit, ""),
                     "in_ci": "yes",
+                    "note": "",
                 }
             )
             next_id += 1
@@ -250,7 +251,7 @@ def run_one(row, keep):
 
     log = work / "mutant.log"
     build = subprocess.run(
-        "verilator --lint-only -Wno-fatal -Wno-lint -Wno-style --top-module sw_mesh -f rtl/sw_mesh.f",
+        "slang --quiet --top sw_mesh -f rtl/sw_mesh.f",
         shell=True,
         cwd=work,
         capture_output=True,
@@ -300,6 +301,54 @@ def run(args):
     return 0 if survived == 0 else 1
 
 
+# ----------------------------------------------------------------------------
+# prove
+# ----------------------------------------------------------------------------
+EQY_TEMPLATE = """[gold]
+read_slang -D SYNTHESIS -I {rtl} {sources} {gold} --top {top}
+prep -top {top}
+memory_map
+flatten
+
+[gate]
+read_slang -D SYNTHESIS -I {rtl} {sources} {gate} --top {top}
+prep -top {top}
+memory_map
+flatten
+
+[strategy sat]
+use sat
+"""
+
+
+def prove(args):
+    """Equivalence of a fault's module with the original, by eqy."""
+    rows = {row["id"]: row for row in read_table()}
+    row = rows[args.id]
+    work = ROOT / "build" / "mutants" / f"prove{int(row['id']):03d}"
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    gold = ROOT / row["file"]
+    lines = gold.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if lines[index].strip() != row["old"]:
+        sys.exit("prove: line gone")
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    gate = work / "inputs" / ("gate_" + gold.name)
+    gate.parent.mkdir()
+    gate.write_text("".join(lines))
+    config = work / "inputs" / "fault.eqy"
+    config.write_text(EQY_TEMPLATE.format(
+        rtl=ROOT / "rtl", top=args.top, gold=gold, gate=gate,
+        sources=" ".join(str(ROOT / path) for path in args.sources.split(","))))
+    result = subprocess.run(["eqy", "-j", str(args.jobs), "-f", str(config), "-d", str(work / "run")],
+                            cwd=work)
+    print(f"mutant {row['id']}: eqy exit {result.returncode}")
+    return result.returncode
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="command", required=True)
@@ -312,11 +361,18 @@ def main():
     run_parser.add_argument("--ci", action="store_true")
     run_parser.add_argument("--ids", default="")
     run_parser.add_argument("--keep", action="store_true")
+    prove_parser = sub.add_parser("prove")
+    prove_parser.add_argument("--id", required=True)
+    prove_parser.add_argument("--top", required=True)
+    prove_parser.add_argument("--sources", required=True, help="comma-separated, before the unit")
+    prove_parser.add_argument("--jobs", type=int, default=8)
     args = parser.parse_args()
     if args.command == "draw":
         args.test_for = DEFAULT_TESTS
         draw(args)
         return 0
+    if args.command == "prove":
+        return prove(args)
     return run(args)
 
 

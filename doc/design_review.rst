@@ -1,0 +1,60 @@
+==========================
+Sternway-NoC Design Review
+==========================
+
+The node's plan was reviewed before design work by reviewers who had only
+the requirements and the plan, and a second time later from the same
+documents. Each finding below is a case that broke the plan, the change that
+was taken, and the test or run that covers it. Findings 1 to 10 come from the
+first review and 11 to 13 from the second.
+
+1. Findings
+===========
+
+The table lists every finding with its severity and where it is covered.
+
+.. table:: Review findings
+
+   ===  ========================================  ========  ============================================  ==============================
+   No.  Failing case                              Severity  Fix                                           Covered by
+   ===  ========================================  ========  ============================================  ==============================
+   1    Two-flit packets parked back to back in   High      Every head keeps its own header with its      vc_park test, a_no_overwrite
+        one VC: a single header register per VC             buffer entry, in the input units and the NI   assertion of the input unit
+        loses or overwrites a header                        egress
+   2    A head re-selects another output after    High      Selection and VC allocation run only for      vc_contention test, ownership
+        its VC grant and wins both, so the first            heads without an output VC, and afterwards    assertions of the router
+        output VC is never released                         only the switch request is retried
+   3    The hop pipeline and the credit loop did  High      Stages are link and buffer write,             latency and stream tests
+        not add up (a two-cycle hop or a six-               allocation, then buffer read and crossbar,
+        cycle loop)                                         and the credit leaves through a register at
+                                                            the switch grant (five-cycle loop)
+   4    Allocation did not fit in 3.125 ns        High      Selection is prepared in stage 1 and          make synth (+332 ps before
+                                                            registered, the age order comes from          layout)
+                                                            registered counts, and the link wire falls
+                                                            in stage 1
+   5    The drain bound failed when the old set   Medium    The root's drained bit is the confirmation,   drain_latency test on 2×2×2
+        emptied before the flip reached every NI            and the bound runs from the later of the      and 4×4×4
+                                                            flip and the last old-epoch ejection
+   6    The NI egress credit loop was eight       Medium    The credit returns when a flit enters the     stream test (egress), drain
+        cycles long                                         output stage, which counts in the idle flags  tests
+   7    The THERMAL_EN = 0 build lost the NI      Medium    The register block is built in every node     ni_errors and apb_registers
+        error registers                                                                                   tests in the THERMAL_EN = 0
+                                                                                                          build
+   8    A drain held open by a paused tile kept   Medium    A sample above T_L while a change is          flip_corners test (paused
+        the throttle from engaging                          unconfirmed turns the throttle on with a      source, hot sample)
+                                                            drain-stall interrupt
+   9    Separate T_L and T_S writes opened a      Low       One register holds both, a write with T_S ≥   apb_registers test, regulation
+        window where both conditions hold                   T_L is refused, and max > T_L takes           model tests
+                                                            precedence
+   10   A cut-through source that waits on        Medium    The interface states the source rule, and     source_pause test
+        received packets can hang the fabric                the testbench's sources obey it
+   11   The temperature code has no clock, and a  Medium    The code passes a synchronizer and is         temperature test
+        code torn in capture can steer the whole            accepted only when two successive samples
+        fabric                                              match
+   12   A head can starve in VC allocation when   Medium    The VC allocator serves the oldest head       allocator unit test,
+        two other inputs always win the two                 first, with round-robin among equal ages      starvation case
+        output VCs it may use
+   13   An NI dropping the beats of a long over-  Medium    The NI counts as at a packet boundary while   drain_while_dropping test
+        long packet holds the drain open long               it drops beats, and adopts the new state
+        after its last flit has left                        word then
+   ===  ========================================  ========  ============================================  ==============================
