@@ -278,6 +278,13 @@ The tests of the thermal regulation are listed below.
                                          paused inside a packet with a bad destination; the drain
                                          is confirmed within the bound while the beats are still
                                          being dropped
+   drain_backpressure    2×2×2, 4×4×4    Old-epoch flits held at a destination with TREADY low      Counterexamples of the
+                                         across a flip, in the egress output stage and back to the  Murphi models
+                                         far NI; drained stays low until delivery, then follows
+                                         within the bound; no old-epoch flit or credit on any link
+                                         when drained rises (checked in every test)
+   flip_no_stall         2×2×2           A source streaming back-to-back packets keeps TREADY high  No injection stall on a
+                                         in every cycle around three routing changes                state change
    reset_thermal         2×2×2           Reset in mid-traffic while a drain is pending and again    Reset requirements with
                                          while the throttle is engaged; controller, registers and   thermal regulation
                                          state word return to reset values, traffic resumes

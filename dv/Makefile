@@ -86,6 +86,7 @@ REGRESSION := \
   drain_while_dropping:2x2x2:1:1:1:0 \
   drain_while_dropping:4x4x4:2:1:1:0 \
   reset_thermal:2x2x2:1:1:1:0 \
+  flip_no_stall:2x2x2:1:1:1:0 \
   drain_backpressure:2x2x2:1:1:1:0 \
   drain_backpressure:4x4x4:2:1:1:0 \
   flip_corners:2x2x2:1:1:0:0 \

@@ -727,3 +727,64 @@ async def drain_backpressure(dut):
     env.check()
     if failures:
         raise TestFailure("; ".join(failures))
+
+
+# -----------------------------------------------------------------------------
+# Injection across a flip
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def flip_no_stall(dut):
+    """A source streaming back-to-back packets sees TREADY high in every
+    cycle around a routing change in either direction."""
+    env = MeshEnv(dut)
+    needs_thermal(env)
+    await env.start()
+    mid, hot, cool = 300, 600, 100
+    await configure(env, 500, 200, 16)
+    drive_all(env, mid)
+    await ClockCycles(dut.clk_i, 1100)
+    node = dut.g_tb[ROOT]
+    stop = {"now": False}
+    window = {"cycles": 0, "stalls": 0, "open": False}
+
+    async def stream():
+        source = env.sources[ROOT]
+        source.queue_occupancy_limit_frames = 2
+        while not stop["now"]:
+            await env.send_wait(env.random_packet(ROOT, 1, length=4, msg_class=0))
+
+    async def watch():
+        edge = RisingEdge(dut.clk_i)
+        while not stop["now"]:
+            await edge
+            if window["open"] and int(node.s_axis_tvalid.value):
+                window["cycles"] += 1
+                if not int(node.s_axis_tready.value):
+                    window["stalls"] += 1
+
+    streamer = cocotb.start_soon(stream())
+    watcher = cocotb.start_soon(watch())
+    await ClockCycles(dut.clk_i, 100)
+    lines = []
+    for label, trigger in (("Tr_B to Th_B", hot), ("Th_B to Th_B, L_th = MZ", cool),
+                           ("Th_B to Tr_B", cool)):
+        window.update(cycles=0, stalls=0, open=True)
+        before = env.ctrl_word
+        drive_all(env, trigger)
+        await wait_word(env, lambda w: w.epoch != before.epoch, 4000, label + " flip")
+        drive_all(env, mid)
+        await wait_word(env, lambda w: w.drained, 4000, label + " drain")
+        await ClockCycles(dut.clk_i, 100)
+        window["open"] = False
+        lines.append("%s: %d cycles with TVALID, %d without TREADY"
+                     % (label, window["cycles"], window["stalls"]))
+        env.log.info(lines[-1])
+    stop["now"] = True
+    await streamer
+    watcher.cancel()
+    await env.wait_delivered(4000)
+    write_measurement("flip_no_stall", lines)
+    env.check()
+    stalls = [line for line in lines if not line.endswith(" 0 without TREADY")]
+    if stalls:
+        raise TestFailure("injection stalled across a flip: " + "; ".join(stalls))
