@@ -273,6 +273,11 @@ The tests of the thermal regulation are listed below.
                          minimal only    between its idle and loaded codes; the mesh leaves Tr_B
                                          under load and returns after cooling, and every change
                                          follows a sample beyond a threshold
+   thermal_throttle_     2×2×2           Thermal plant driven by the traffic with T_L just above    Throttle and escalation in
+   loop                                  the idle code: the loop reaches L_th 0 and throttles,      the closed loop
+                                         THROTTLE is raised, the hottest node keeps injecting
+                                         within the floor, and the loop returns to Tr_B with the
+                                         throttle off once the load stops
    drain_while_dropping  2×2×2, 4×4×4    A flip while the NI drops the beats of a 240-beat          Review finding 13
                                          over-long packet after its tail, and while a source is
                                          paused inside a packet with a bad destination; the drain

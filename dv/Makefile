@@ -87,6 +87,7 @@ REGRESSION := \
   drain_while_dropping:4x4x4:2:1:1:0 \
   reset_thermal:2x2x2:1:1:1:0 \
   flip_no_stall:2x2x2:1:1:1:0 \
+  thermal_throttle_loop:2x2x2:1:1:1:0 \
   drain_backpressure:2x2x2:1:1:1:0 \
   drain_backpressure:4x4x4:2:1:1:0 \
   flip_corners:2x2x2:1:1:0:0 \

@@ -788,3 +788,90 @@ async def flip_no_stall(dut):
     stalls = [line for line in lines if not line.endswith(" 0 without TREADY")]
     if stalls:
         raise TestFailure("injection stalled across a flip: " + "; ".join(stalls))
+
+
+# -----------------------------------------------------------------------------
+# Closed loop that routing alone cannot cool
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def thermal_throttle_loop(dut):
+    """The plant is driven by the link traffic with T_L just above the idle
+    code, so routing cannot cool the mesh. The controller walks L_th down to 0
+    and throttles, THROTTLE is raised, the hottest node keeps injecting but at
+    no more than the floor allows, and after the load stops the loop pops back
+    to Tr_B with the throttle off."""
+    env = MeshEnv(dut)
+    needs_thermal(env)
+    await env.start()
+    plant = ThermalPlant(env.mesh, tau=200.0)
+    idle = max(plant.codes())
+    busy_plant = ThermalPlant(env.mesh)
+    busy_plant.set_activity([1.5] * env.num_nodes)
+    busy_plant.temp = busy_plant.steady_state()
+    busy = busy_plant.max_code()
+    t_l = idle + max(2, (busy - idle) * 6 // 100)
+    t_s = idle + 1
+    floor = 16
+    await configure(env, t_l, t_s, 64)
+    await env.apb_write(ROOT, REG_THROTTLE_FLOOR, floor)
+    stop = {"now": False}
+    loop = cocotb.start_soon(env.thermal_loop(plant, 32, stop))
+
+    # Every node keeps a backlog of packets
+    load = {"now": True}
+
+    async def backlog(node):
+        source = env.sources[node]
+        source.queue_occupancy_limit_frames = 2
+        while load["now"]:
+            await env.send_wait(env.random_packet(node, (node + 1) % env.num_nodes, length=4))
+
+    feeders = [cocotb.start_soon(backlog(k)) for k in range(env.num_nodes)]
+    await wait_word(env, lambda w: w.throttle, 60000, "throttle from the closed loop")
+    failures = []
+    word = env.ctrl_word
+    if (word.mode, word.lth) != (MODE_THB, 0):
+        failures.append("throttle engaged at %s, not at Th_B with L_th 0" % (word,))
+    irq = await env.apb_read(ROOT, REG_IRQ_STATUS)
+    if not irq & IRQ_THROTTLE:
+        failures.append("IRQ_STATUS 0x%08x without THROTTLE" % irq)
+
+    # Injection of the hottest node while the throttle holds
+    codes = plant.codes()
+    hottest = max(range(env.num_nodes), key=lambda k: codes[k])
+    accepted = {"flits": 0, "hot_cycles": 0}
+    windows = 4
+
+    async def count():
+        edge = RisingEdge(env.dut.clk_i)
+        for _ in range(256 * windows):
+            await edge
+            accepted["flits"] += int(env.dut.mon_in_fire.value) >> hottest & 1
+            if plant.codes()[hottest] > t_l and env.ctrl_word.throttle:
+                accepted["hot_cycles"] += 1
+
+    await cocotb.start_soon(count())
+    limit = windows * floor + 16
+    line = ("idle code %d busy code %d T_L %d T_S %d; throttle at %s; node %d injected %d "
+            "flits in %d cycles (%d of them hot and throttled), limit %d"
+            % (idle, busy, t_l, t_s, word, hottest, accepted["flits"], 256 * windows,
+               accepted["hot_cycles"], limit))
+    env.log.info(line)
+    if accepted["hot_cycles"] == 256 * windows and accepted["flits"] > limit:
+        failures.append("hottest node injected %d flits, limit %d" % (accepted["flits"], limit))
+    if accepted["flits"] == 0:
+        failures.append("hottest node was stopped")
+
+    # Stop the load and let the mesh cool
+    load["now"] = False
+    for task in feeders:
+        await task
+    await env.wait_delivered(40000)
+    await wait_word(env, lambda w: w.mode == MODE_TRB and not w.throttle, 60000,
+                    "return to Tr_B")
+    stop["now"] = True
+    await loop
+    write_measurement("thermal_throttle_loop", [line])
+    env.check()
+    if failures:
+        raise TestFailure("; ".join(failures))
