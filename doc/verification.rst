@@ -273,7 +273,7 @@ The tests of the thermal regulation are listed below.
                          minimal only    between its idle and loaded codes; the mesh leaves Tr_B
                                          under load and returns after cooling, and every change
                                          follows a sample beyond a threshold
-   thermal_throttle_     2×2×2           Thermal plant driven by the traffic with T_L just above    Throttle and escalation in
+   thermal_throttle\_    2×2×2           Thermal plant driven by the traffic with T_L just above    Throttle and escalation in
    loop                                  the idle code: the loop reaches L_th 0 and throttles,      the closed loop
                                          THROTTLE is raised, the hottest node keeps injecting
                                          within the floor, and the loop returns to Tr_B with the
