@@ -28,7 +28,7 @@ The table lists every finding with its severity and where it is covered.
         not add up (a two-cycle hop or a six-               allocation, then buffer read and crossbar,
         cycle loop)                                         and the credit leaves through a register at
                                                             the switch grant (five-cycle loop)
-   4    Allocation did not fit in 3.125 ns        High      Selection is prepared in stage 1 and          make synth (+332 ps before
+   4    Allocation did not fit in 3.125 ns        High      Selection is prepared in stage 1 and          make synth (+408 ps before
                                                             registered, the age order comes from          layout)
                                                             registered counts, and the link wire falls
                                                             in stage 1
