@@ -81,7 +81,7 @@ OPERATORS = [
 # A line whose assignment target names one of these words is datapath; every
 # other drawn line is control logic
 DATA_WORDS = re.compile(
-    r"data|header|flit|payload|mask|temp|max|coord|src|dst|value|tid|tuser|partial|word|lth|mode"
+    r"data|header|flit|payload|mask|temp|max|coord|src|dst|value|tid|tuser|partial"
 )
 DECLARATION = re.compile(r"^\s*[\w:]+(\s*\[[^\]]*\])*\s+[\w\[\]:, ]+;\s*(//.*)?$")
 LOOP = re.compile(r"^\s*for\s*\(")
