@@ -357,11 +357,17 @@ fixed list that applies to it. The table was committed before any run.
 ``make mutants`` runs every row and ``make mutants-ci`` the rows marked for
 CI. A fault counts as caught when the named test fails, by a check, an
 assertion or the cycle watchdog. A fault that does not build leaves the
-table. Of the 30 faults, 28 are caught by the test named in their row. Fault
-20 widens a slice that is then truncated to the same bits, and was proved
-equivalent to the design with eqy (``mutants.py prove``). Fault 26 removes the
-reset value of the register that drives TUSER and is waived, with the reason
-in its row.
+table: fault 25 cut a part-select out of range, so it left, and fault 31 was
+drawn in its place. Of the 30 faults, 28 are caught by the test named in
+their row. Fault 20 widens a slice that is then truncated to the same bits,
+and was proved equivalent to the design with eqy (``mutants.py prove``).
+Fault 26 removes the reset value of the register that drives TUSER and is
+waived, with the reason in its row.
+
+The table holds 20 faults in control logic and 10 in the datapath, not the
+intended half of each. The first draw classified lines by their target and
+counted the fields of the state word as datapath. The labels were corrected
+afterwards, and rows cannot leave the table for that reason.
 
 The table is the CSV file ``dv/mutants/mutants.csv``, with one row per fault:
 its unit, file and line, control or data, the operator, the old and new text,
