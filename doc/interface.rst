@@ -248,8 +248,9 @@ The unrotated algorithm, with e0 = D'x - C'x and e1 = D'y - C'y, where
 The reference model builds the channel dependency graph of every routing
 state (Tr_B, and Th_B with each L_th from 0 to MZ, with and without the
 non-minimal moves) over 8×8×4 and checks that it is acyclic. Each state uses
-one VC per class, and states of different epochs never share a VC. A cycle
-found there is removed by a turn restriction written into this section.
+one VC per class, and states of different epochs never share a VC. The check
+finds no cycle in any state, so the rules of sections 4.2 and 4.3 need no
+further turn restriction (``make test`` runs it).
 
 5. Router behavior
 ==================
