@@ -68,6 +68,7 @@ class MeshEnv:
         self.sinks: List[AxiStreamSink] = []
         self.apb: Dict[int, ApbMaster] = {}
         self.flits_accepted = 0
+        self.node_accepted = [0] * self.num_nodes
         self.flits_delivered = 0
         self.link_flits = [0] * self.num_links
         self.node_flits = [0] * self.num_nodes
@@ -217,6 +218,7 @@ class MeshEnv:
                 bits = in_fire
                 while bits:
                     if bits & 1:
+                        self.node_accepted[k] += 1
                         self.sb.accepted(self.cycle, k, int(self._in_tag_handles[k].value))
                     bits >>= 1
                     k += 1

@@ -19,7 +19,7 @@ from top_ni import (
     REG_THRESH,
     REG_THROTTLE_FLOOR,
 )
-from top_traffic import feed, uniform_dst, write_measurement
+from top_traffic import backlog, feed, uniform_dst, write_measurement
 
 ROOT = 0
 IRQ_THROTTLE = 1 << 3
@@ -499,14 +499,6 @@ async def temperature(dut):
 # -----------------------------------------------------------------------------
 # Adoption while the NI drops beats
 # -----------------------------------------------------------------------------
-async def count_beats(env: MeshEnv, node: int, counter: dict) -> None:
-    edge = RisingEdge(env.dut.clk_i)
-    while True:
-        await edge
-        if (int(env.dut.mon_in_fire.value) >> node) & 1:
-            counter["beats"] += 1
-
-
 @cocotb.test()
 async def drain_while_dropping(dut):
     """An NI that drops the beats of an over-long packet after its tail, or of
@@ -527,8 +519,7 @@ async def drain_while_dropping(dut):
     # Over-long packet of 240 beats, sent at about one beat in three cycles
     source = env.sources[node]
     source.set_pause_generator(bool_cycle([True, True, False]))
-    counter = {"beats": 0}
-    counting = cocotb.start_soon(count_beats(env, node, counter))
+    first = env.node_accepted[node]
     packet = env.random_packet(node, 0, length=240, kind=KIND_LONG)
     env.send(packet)
     for _ in range(2000):
@@ -539,7 +530,7 @@ async def drain_while_dropping(dut):
         raise TestFailure("watchdog: the cut over-long packet was not delivered")
     latency, line = await measure_flip(env, True, mid, hot, "over-long packet dropping")
     dropping = not source.idle()
-    line += ", beats accepted at the drain %d of 240" % counter["beats"]
+    line += ", beats accepted at the drain %d of 240" % (env.node_accepted[node] - first)
     lines.append(line)
     if not dropping:
         failures.append("the over-long packet ended before the drain: " + line)
@@ -550,24 +541,22 @@ async def drain_while_dropping(dut):
     await env.wait_delivered(4000)
     while not source.idle():
         await RisingEdge(dut.clk_i)
-    counting.kill()
 
     # Packet with a bad destination, its source paused after three beats
-    counter["beats"] = 0
-    counting = cocotb.start_soon(count_beats(env, node, counter))
+    first = env.node_accepted[node]
     mx, my, mz = env.mesh
     outside = pack_coord((0, 0, mz)) if mz < 4 else pack_coord((mx, 0, 0))
     packet = env.factory.make(env.coord(node), env.coord(0), 0, 12, KIND_DEST, outside)
     env.send(packet)
     for _ in range(200):
         await RisingEdge(dut.clk_i)
-        if counter["beats"] >= 3:
+        if env.node_accepted[node] - first >= 3:
             source.pause = True
             break
     if not source.pause:
         raise TestFailure("watchdog: bad-destination packet was not accepted")
     latency, line = await measure_flip(env, True, mid, hot, "bad destination paused")
-    line += ", beats accepted at the drain %d of 12" % counter["beats"]
+    line += ", beats accepted at the drain %d of 12" % (env.node_accepted[node] - first)
     lines.append(line)
     if source.idle():
         failures.append("the paused packet ended before the drain: " + line)
@@ -576,7 +565,6 @@ async def drain_while_dropping(dut):
     source.pause = False
     while not source.idle():
         await RisingEdge(dut.clk_i)
-    counting.kill()
     await env.wait_delivered(4000)
 
     write_measurement("drain_while_dropping", lines)
@@ -747,12 +735,6 @@ async def flip_no_stall(dut):
     stop = {"now": False}
     window = {"cycles": 0, "stalls": 0, "open": False}
 
-    async def stream():
-        source = env.sources[ROOT]
-        source.queue_occupancy_limit_frames = 2
-        while not stop["now"]:
-            await env.send_wait(env.random_packet(ROOT, 1, length=4, msg_class=0))
-
     async def watch():
         edge = RisingEdge(dut.clk_i)
         while not stop["now"]:
@@ -762,7 +744,7 @@ async def flip_no_stall(dut):
                 if not int(node.s_axis_tready.value):
                     window["stalls"] += 1
 
-    streamer = cocotb.start_soon(stream())
+    streamer = cocotb.start_soon(backlog(env, ROOT, stop, lambda node: 1, length=4, msg_class=0))
     watcher = cocotb.start_soon(watch())
     await ClockCycles(dut.clk_i, 100)
     lines = []
@@ -818,15 +800,10 @@ async def thermal_throttle_loop(dut):
     loop = cocotb.start_soon(env.thermal_loop(plant, 32, stop))
 
     # Every node keeps a backlog of packets
-    load = {"now": True}
-
-    async def backlog(node):
-        source = env.sources[node]
-        source.queue_occupancy_limit_frames = 2
-        while load["now"]:
-            await env.send_wait(env.random_packet(node, (node + 1) % env.num_nodes, length=4))
-
-    feeders = [cocotb.start_soon(backlog(k)) for k in range(env.num_nodes)]
+    unload = {"now": False}
+    feeders = [cocotb.start_soon(backlog(env, k, unload, lambda n: (n + 1) % env.num_nodes,
+                                         length=4))
+               for k in range(env.num_nodes)]
     await wait_word(env, lambda w: w.throttle, 60000, "throttle from the closed loop")
     failures = []
     word = env.ctrl_word
@@ -841,16 +818,13 @@ async def thermal_throttle_loop(dut):
     hottest = max(range(env.num_nodes), key=lambda k: codes[k])
     accepted = {"flits": 0, "hot_cycles": 0}
     windows = 4
-
-    async def count():
-        edge = RisingEdge(env.dut.clk_i)
-        for _ in range(256 * windows):
-            await edge
-            accepted["flits"] += int(env.dut.mon_in_fire.value) >> hottest & 1
-            if plant.codes()[hottest] > t_l and env.ctrl_word.throttle:
-                accepted["hot_cycles"] += 1
-
-    await cocotb.start_soon(count())
+    first = env.node_accepted[hottest]
+    edge = RisingEdge(env.dut.clk_i)
+    for _ in range(256 * windows):
+        await edge
+        if plant.codes()[hottest] > t_l and env.ctrl_word.throttle:
+            accepted["hot_cycles"] += 1
+    accepted["flits"] = env.node_accepted[hottest] - first
     limit = windows * floor + 16
     line = ("idle code %d busy code %d T_L %d T_S %d; throttle at %s; node %d injected %d "
             "flits in %d cycles (%d of them hot and throttled), limit %d"
@@ -863,7 +837,7 @@ async def thermal_throttle_loop(dut):
         failures.append("hottest node was stopped")
 
     # Stop the load and let the mesh cool
-    load["now"] = False
+    unload["now"] = True
     for task in feeders:
         await task
     await env.wait_delivered(40000)

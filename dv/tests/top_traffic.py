@@ -198,14 +198,20 @@ async def stream(dut):
 SATURATION_TARGET = 0.45
 
 
-async def backlog(env: MeshEnv, node: int, stop) -> None:
+async def backlog(env: MeshEnv, node: int, stop, pick_dst=None, length=None,
+                  msg_class=None) -> None:
+    """Keeps the node's source busy with packets until stop["now"] is set; by
+    default to uniform random other nodes with random length and class."""
     source = env.sources[node]
     source.queue_occupancy_limit_frames = 2
     while not stop["now"]:
-        dst = env.rng.randrange(env.num_nodes - 1)
-        if dst >= node:
-            dst += 1
-        await env.send_wait(env.random_packet(node, dst))
+        if pick_dst is None:
+            dst = env.rng.randrange(env.num_nodes - 1)
+            if dst >= node:
+                dst += 1
+        else:
+            dst = pick_dst(node)
+        await env.send_wait(env.random_packet(node, dst, length=length, msg_class=msg_class))
 
 
 @cocotb.test()
