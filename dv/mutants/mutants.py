@@ -79,10 +79,12 @@ OPERATORS = [
 ]
 
 # A line whose assignment target names one of these words is datapath; every
-# other drawn line is control logic
+# other drawn line is control logic. A flag field of a data structure, such as
+# the idle bit of the sideband's partial word, stays control.
 DATA_WORDS = re.compile(
     r"data|header|flit|payload|mask|temp|max|coord|src|dst|value|tid|tuser|partial"
 )
+CONTROL_WORDS = re.compile(r"idle|valid|ready|empty|full|owns|grant|req")
 DECLARATION = re.compile(r"^\s*[\w:]+(\s*\[[^\]]*\])*\s+[\w\[\]:, ]+;\s*(//.*)?$")
 LOOP = re.compile(r"^\s*for\s*\(")
 PROPERTY = re.compile(r"\|->|\|=>|\$past|\$stable|\$onehot|\$isunknown|\$changed|\$countones")
@@ -127,6 +129,13 @@ def target_of(text):
     code = text.split("//")[0]
     match = re.match(r"^\s*(?:assign\s+)?([\w.\[\]: +\-']+?)\s*(<=|=|\|=|&=)(?!=)", code)
     return match.group(1) if match else ""
+
+
+def kind_of(text):
+    target = target_of(text)
+    if DATA_WORDS.search(target) and not CONTROL_WORDS.search(target):
+        return "data"
+    return "control"
 
 
 def mutate(text, seed_index):
@@ -182,20 +191,25 @@ def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     units = args.units.split(",") if args.units else list(UNITS)
+    excluded = set(args.exclude.split(",")) if args.exclude else set()
     pools = {"control": [], "data": []}
     for unit in units:
         for path in UNITS[unit]:
+            if path in excluded:
+                continue
             if not (ROOT / path).exists():
                 sys.exit(f"draw: {path} of unit {unit} does not exist")
             for number, text in eligible_lines(path):
                 if (path, str(number)) in taken:
                     continue
-                kind = "data" if DATA_WORDS.search(target_of(text)) else "control"
-                pools[kind].append(f"{unit}|{path}|{number}")
+                pools[kind_of(text)].append(f"{unit}|{path}|{number}")
 
     next_id = 1 + max((int(row["id"]) for row in rows), default=0)
-    wanted = {"control": args.count // 2, "data": args.count - args.count // 2}
-    for kind in ("control", "data"):
+    if args.kind == "both":
+        wanted = {"control": args.count // 2, "data": args.count - args.count // 2}
+    else:
+        wanted = {args.kind: args.count}
+    for kind in wanted:
         picked = 0
         for entry in shuf(pools[kind], args.seed):
             if picked == wanted[kind]:
@@ -220,6 +234,7 @@ def draw(args):
                     "note": "",
                 }
             )
+            print(f"draw: row {next_id} {kind} {path}:{number}")
             next_id += 1
             picked += 1
         if picked < wanted[kind]:
@@ -231,6 +246,29 @@ def draw(args):
 # ----------------------------------------------------------------------------
 # run
 # ----------------------------------------------------------------------------
+def locate(lines, row):
+    """Index of the row's old text, and how it was found, or None if gone.
+
+    Other work moves lines, so a row whose line number no longer holds its old
+    text is looked up by that text. A text found more than once is ambiguous
+    and counts as gone.
+    """
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index].strip() == row["old"]:
+        return index, "at its line"
+    hits = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+    if len(hits) == 1:
+        return hits[0], f"moved to line {hits[0] + 1}"
+    if hits:
+        return None, f"ambiguous, at lines {','.join(str(h + 1) for h in hits)}"
+    return None, "gone"
+
+
+def apply_fault(lines, index, row):
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+
+
 def run_one(row, keep):
     work = ROOT / "build" / "mutants" / f"m{int(row['id']):03d}"
     if work.exists():
@@ -241,12 +279,13 @@ def run_one(row, keep):
         ignore=shutil.ignore_patterns(".git", "build", "__pycache__", "sim_build*"),
     )
     target = work / row["file"]
+    if not target.exists():
+        return row, "line gone", "file gone"
     lines = target.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row, "line gone", ""
-    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"] + "\n"
+    index, where = locate(lines, row)
+    if index is None:
+        return row, "line gone", where
+    apply_fault(lines, index, row)
     target.write_text("".join(lines))
 
     log = work / "mutant.log"
@@ -259,7 +298,7 @@ def run_one(row, keep):
     )
     if build.returncode != 0:
         log.write_text(build.stdout + build.stderr)
-        return row, "does not build", str(log.relative_to(ROOT))
+        return row, "does not build", f"{where}, {log.relative_to(ROOT)}"
 
     command = f"make {row['test']}"
     with log.open("w") as handle:
@@ -272,7 +311,7 @@ def run_one(row, keep):
         outcome = "survived"
     if not keep and outcome == "killed":
         shutil.rmtree(work, ignore_errors=True)
-    return row, outcome, str(log.relative_to(ROOT))
+    return row, outcome, f"{where}, {log.relative_to(ROOT)}"
 
 
 def run(args):
@@ -288,8 +327,12 @@ def run(args):
     if missing:
         sys.exit(f"run: rows without a test: {','.join(missing)}")
 
+    # Unit testbench runs are the longest, so they start first
+    order = sorted(rows, key=lambda row: "dv/unit" not in row["test"])
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: run_one(row, args.keep), rows))
+        outcomes = dict(zip((row["id"] for row in order),
+                            pool.map(lambda row: run_one(row, args.keep), order)))
+    results = [outcomes[row["id"]] for row in rows]
 
     survived = 0
     for row, outcome, log in results:
@@ -331,11 +374,11 @@ def prove(args):
     work.mkdir(parents=True)
     gold = ROOT / row["file"]
     lines = gold.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if lines[index].strip() != row["old"]:
-        sys.exit("prove: line gone")
-    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"] + "\n"
+    index, where = locate(lines, row)
+    if index is None:
+        sys.exit(f"prove: line {where}")
+    print(f"mutant {row['id']}: old text {where}")
+    apply_fault(lines, index, row)
     gate = work / "inputs" / ("gate_" + gold.name)
     gate.parent.mkdir()
     gate.write_text("".join(lines))
@@ -356,6 +399,8 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", default="sternway")
     draw_parser.add_argument("--units", default="")
+    draw_parser.add_argument("--kind", choices=["both", "control", "data"], default="both")
+    draw_parser.add_argument("--exclude", default="", help="comma-separated files left out")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("--ci", action="store_true")
