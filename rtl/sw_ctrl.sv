@@ -100,6 +100,7 @@ module sw_ctrl
   // Next routing state per sample result
   // --------------------------------------------------------------------------
   sw_route_state_t current;
+  sw_route_state_t base;
   sw_route_state_t hot_target;
   sw_route_state_t cold_target;
   logic            hot_moves;
@@ -109,24 +110,24 @@ module sw_ctrl
   assign current.lth  = word_q.lth;
 
   always_comb begin
-    hot_target = current;
+    hot_target = base;
     hot_moves  = 1'b1;
-    if (current.mode == MODE_TRB) begin
+    if (base.mode == MODE_TRB) begin
       hot_target.mode = MODE_THB;
       hot_target.lth  = LTH_TOP;
-    end else if (current.lth != '0) begin
-      hot_target.lth = current.lth - LTH_W'(1);
+    end else if (base.lth != '0) begin
+      hot_target.lth = base.lth - LTH_W'(1);
     end else begin
       hot_moves = 1'b0;
     end
   end
 
   always_comb begin
-    cold_target = current;
+    cold_target = base;
     cold_moves  = 1'b1;
-    if (current.mode == MODE_TRB) begin
+    if (base.mode == MODE_TRB) begin
       cold_moves = 1'b0;
-    end else if (current.lth != LTH_NONE) begin
+    end else if (base.lth != LTH_NONE) begin
       cold_target.lth = LTH_NONE;
     end else begin
       cold_target.mode = MODE_TRB;
@@ -148,6 +149,10 @@ module sw_ctrl
   assign confirm      = is_root_i && !word_q.drained && old_set_idle;
   assign held_due     = word_q.drained && held_valid_q;
   assign held_apply   = held_due && (held_q != current);
+
+  // A held change applied in this cycle comes first, so a sample of the same
+  // cycle moves on from the held state rather than from the one it replaces.
+  assign base         = held_apply ? held_q : current;
 
   // A held change applied in this cycle is in flight for a sample of this
   // cycle as well, so such a sample stalls or is held in its turn.
