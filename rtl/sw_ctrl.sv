@@ -303,6 +303,15 @@ module sw_ctrl
   `SW_ASSERT(a_not_root_idle, !is_root_i |-> (word_q == reset_state_word(MZ)) && !held_valid_q)
   `SW_ASSERT(a_drained_rise, $rose(word_q.drained) |-> $past(old_set_idle))
   `SW_ASSERT(a_flip_clears_drained, $changed(word_q.epoch) |-> !word_q.drained)
+  `SW_ASSERT(a_hot_stall_throttles, sample_hot && unconfirmed |=> word_q.throttle)
+  `SW_ASSERT(a_floor_layer_throttles, sample_hot && !hot_moves |=> word_q.throttle)
+  `SW_ASSERT(a_cold_releases_throttle, sample_cold |=> !word_q.throttle)
+  `SW_ASSERT(a_throttle_only_on_sample, is_root_i && !sample |=> $stable(word_q.throttle))
+  `SW_ASSERT(a_stall_keeps_route, drain_stall && !held_apply |=> $stable({word_q.mode, word_q.lth,
+                                                                          word_q.epoch}))
+  `SW_ASSERT(a_flip_only_on_change, is_root_i && !change |=> $stable(word_q.epoch))
+  `SW_ASSERT(a_hot_sample_moves, sample_hot && hot_moves && !unconfirmed |=> $changed(word_q.epoch)
+                                 && word_q.lth == $past(hot_target.lth))
 
 `ifndef SYNTHESIS
   localparam int unsigned TREE_DEPTH = (MX - 1) + (MY - 1) + (MZ - 1);

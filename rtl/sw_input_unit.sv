@@ -292,8 +292,34 @@ module sw_input_unit
       end
     end
 
+    // Arrival order of the VC, read back against the buffer
+    typedef logic [ENTRY_W+1:0] arrival_t;
+
+    arrival_t arrival_q [$];
+    arrival_t leaving_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        arrival_q.delete();
+        leaving_q <= '0;
+      end else begin
+        if (pop[v] && (arrival_q.size() != 0)) begin
+          leaving_q <= arrival_q.pop_front();
+        end
+        if (push[v]) begin
+          arrival_q.push_back({flit_i.head, flit_i.tail, write_entry});
+        end
+      end
+    end
+
     `SW_ASSERT(a_no_overwrite, push[v] |-> !busy_q[wr_ptr_q])
     `SW_ASSERT(a_busy_matches_count, $countones(busy_q) == int'(count_q))
+    `SW_ASSERT(a_arrivals_match_count, arrival_q.size() == int'(count_q))
+    `SW_ASSERT(a_read_in_order,
+               popped_q |-> {rd_flit_o.head, rd_flit_o.tail, rd_flit_o.header, rd_flit_o.data}
+                            == leaving_q)
+    `SW_ASSERT(a_credit_covers_buffer,
+               int'(count_q) + int'(credit_q.valid && (credit_q.vc == VC_W'(v))) <= VC_DEPTH)
     `SW_ASSERT(a_write_framing,
                push[v] |-> (flit_i.head == !in_packet_q) && !(flit_i.head && flit_i.tail))
 

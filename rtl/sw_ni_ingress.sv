@@ -435,9 +435,42 @@ module sw_ni_ingress
     end
   end
 
+  // Stamp of the packet open on each VC
+  sw_header_t [NUM_VCS-1:0] open_header_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_header_q <= '0;
+    end else begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (inj_flit_o.valid && inj_flit_o.head && inj_flit_o.vc == VC_W'(v)) begin
+          open_header_q[v] <= inj_flit_o.header;
+        end
+      end
+    end
+  end
+
+  // Mode, L_th and epoch as adopted, as loaded and as sent
+  logic [LTH_W+1:0] adopted;
+  logic [LTH_W+1:0] stamp_held;
+  logic [LTH_W+1:0] stamp_sent;
+
+  assign adopted    = {adopt_mode, adopt_lth, adopt_epoch};
+  assign stamp_held = {hdr_q.mode, hdr_q.lth, hdr_q.epoch};
+  assign stamp_sent = {inj_header_q.mode, inj_header_q.lth, inj_header_q.epoch};
+
+  `SW_ASSERT(a_adopt_held_in_packet, !at_boundary |=> $stable(adopted))
+  `SW_ASSERT(a_head_stamped_adopted, keep_head |=> stamp_held == $past(adopted))
+  `SW_ASSERT(a_vc_of_stamp, inj_valid_q |-> inj_vc_q == vc_of(inj_header_q.epoch,
+                                                              inj_header_q.msg_class))
+
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_packet_check
     logic flit_here;
     assign flit_here = inj_flit_o.valid && (inj_flit_o.vc == VC_W'(v));
+
+    `SW_ASSERT(a_stamp_fixed_in_packet,
+               flit_here && !inj_flit_o.head |-> stamp_sent
+                   == {open_header_q[v].mode, open_header_q[v].lth, open_header_q[v].epoch})
 
     `SW_ASSERT(a_in_flight_max, in_flight_q[v] <= (CREDIT_W + 1)'(VC_DEPTH))
     `SW_ASSERT(a_head_opens, flit_here && inj_flit_o.head |-> !open_q[v])

@@ -180,6 +180,9 @@ module sw_output_unit
     `SW_ASSERT(a_grant_free_vc, va_grant_i[v] |-> !owned_q[v])
     `SW_ASSERT(a_spend_owned_vc, spend[v] |-> owned_q[v] || va_grant_i[v])
     `SW_ASSERT(a_release_owned_vc, release_vc[v] |-> owned_q[v])
+    `SW_ASSERT(a_credits_cover_in_flight,
+               int'(credits_q[v]) + int'(xb_valid_q && (xb_vc_q == VC_W'(v)))
+               + int'(link_valid_q && (link_vc_q == VC_W'(v))) <= VC_DEPTH)
   end
 
   `SW_ASSERT(a_vc_in_range, sa_grant_i |-> int'(sa_vc_i) < NUM_VCS)

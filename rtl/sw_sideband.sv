@@ -171,6 +171,38 @@ module sw_sideband
              32'(node_coord_i.x) < MX && 32'(node_coord_i.y) < MY && 32'(node_coord_i.z) < MZ)
   `SW_ASSERT_KNOWN(a_root_idle_known, root_idle_o)
 
+`ifndef SYNTHESIS
+  // Own flags of the last TREE_DEPTH + 1 cycles, newest first. The partial
+  // must hold the one sampled delay + 1 cycles earlier, so every node's flag
+  // reaches the root from one and the same cycle.
+  logic [NUM_EPOCHS-1:0] history_q[TREE_DEPTH+1];
+  logic [NUM_EPOCHS-1:0] own_history;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int age = 0; age <= TREE_DEPTH; age++) begin
+        history_q[age] <= '0;
+      end
+    end else begin
+      history_q[0] <= idle_i;
+      for (int age = 1; age <= TREE_DEPTH; age++) begin
+        history_q[age] <= history_q[age-1];
+      end
+    end
+  end
+
+  always_comb begin
+    own_history = '0;
+    for (int age = 0; age <= TREE_DEPTH; age++) begin
+      if (32'(delay) == age) begin
+        own_history = history_q[age];
+      end
+    end
+  end
+
+  `SW_ASSERT(a_own_flag_equalized, (partial_q.idle & ~own_history) == '0)
+`endif
+
   // A neighbor sends its partial only to its parent and the word only to its
   // children, so anything else on sb_i means a miswired or misstrapped mesh
   for (genvar dir = 0; dir < NUM_DIRS; dir++) begin : g_link_checks
