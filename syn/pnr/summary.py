@@ -1,0 +1,133 @@
+#!/usr/bin/env python3
+# ============================================================================
+# summary.py : layout figures of every unit of the node
+# ============================================================================
+
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_file(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    return path.read_text()
+
+
+def field(text, pattern, path):
+    match = re.search(pattern, text, re.MULTILINE)
+    if match is None:
+        raise ReportError(f"no '{pattern}' in {path}")
+    return match.group(1)
+
+
+def metric(path, key):
+    metrics = json.loads(read_file(path))
+    if key not in metrics:
+        raise ReportError(f"no metric {key} in {path}")
+    return metrics[key]
+
+
+def drc_count(path):
+    # The router writes one entry per violation, each opening with its type
+    text = read_file(path)
+    return len(re.findall(r"^\s*violation type:", text, re.MULTILINE))
+
+
+def unit_figures(build, unit):
+    flow = build / unit
+    reports = flow / "reports" / "asap7" / unit / "base"
+    logs = flow / "logs" / "asap7" / unit / "base"
+    unit_report = reports / "6_unit.rpt"
+    text = read_file(unit_report)
+
+    figures = {
+        "cells": int(field(text, r"^cells (\d+)$", unit_report)),
+        "area": float(field(text, r"^area ([-\d.]+)$", unit_report)),
+        "utilization": float(field(text, r"^utilization ([-\d.]+)$", unit_report)),
+        "routed": field(text, r"^routed (\d)$", unit_report) == "1",
+        "drc": max(drc_count(reports / "5_route_drc.rpt"),
+                   metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")),
+    }
+    for corner in CORNERS:
+        for check in CHECKS:
+            pattern = rf"^slack {check}\s+{corner}\s+([-\d.]+|INF|-INF)$"
+            value = field(text, pattern, unit_report)
+            figures[f"{check}_{corner}"] = float(value.replace("INF", "inf"))
+
+    # The per-corner figures must agree with the flow's own worst slack
+    final_metrics = logs / "6_report.json"
+    for check in CHECKS:
+        worst = metric(final_metrics, f"finish__timing__{check}__ws")
+        per_corner = min(figures[f"{check}_{corner}"] for corner in CORNERS)
+        if abs(per_corner - worst) > 0.5:
+            raise ReportError(f"{check} slack {per_corner:.1f} per corner, "
+                              f"{worst:.1f} in {final_metrics}")
+
+    equivalence = flow / "equivalence.txt"
+    figures["equivalence"] = read_file(equivalence).strip()
+    return figures
+
+
+def failures(unit, figures):
+    found = []
+    if not figures["routed"]:
+        found.append(f"{unit}: nets left unrouted")
+    if figures["drc"] != 0:
+        found.append(f"{unit}: {figures['drc']} routing DRC violations")
+    for corner in CORNERS:
+        for check in CHECKS:
+            slack = figures[f"{check}_{corner}"]
+            if slack < 0:
+                found.append(f"{unit}: {check} slack {slack:.1f} ps at {corner}")
+    if figures["equivalence"] != "proved":
+        found.append(f"{unit}: equivalence {figures['equivalence']}")
+    return found
+
+
+def main():
+    if len(sys.argv) < 3:
+        sys.exit("usage: summary.py BUILD_DIR UNIT...")
+    build = Path(sys.argv[1])
+    units = sys.argv[2:]
+
+    header = ("Unit", "Cells", "Area um2", "Util %", "Setup WC", "Hold WC",
+              "Setup BC", "Hold BC", "DRC", "Routed", "Equivalence")
+    rows = []
+    problems = []
+    for unit in units:
+        try:
+            figures = unit_figures(build, unit)
+        except ReportError as error:
+            problems.append(f"{unit}: {error}")
+            continue
+        rows.append((unit, str(figures["cells"]), f"{figures['area']:.1f}",
+                     f"{figures['utilization']:.1f}",
+                     f"{figures['setup_WC']:.1f}", f"{figures['hold_WC']:.1f}",
+                     f"{figures['setup_BC']:.1f}", f"{figures['hold_BC']:.1f}",
+                     str(figures["drc"]), "yes" if figures["routed"] else "no",
+                     figures["equivalence"]))
+        problems.extend(failures(unit, figures))
+
+    widths = [max(len(row[i]) for row in [header] + rows) for i in range(len(header))]
+    for row in [header] + rows:
+        print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
+    print("Slack in ps; cells and area exclude tap and filler cells.")
+
+    if problems:
+        print()
+        for problem in problems:
+            print(f"FAIL {problem}")
+        sys.exit(1)
+
+
+if __name__ == "__main__":
+    main()
