@@ -14,6 +14,7 @@ UNIT ?=
 ONLY ?=
 SEED ?= 1
 SIM  ?=
+LINE_COVERAGE ?= 0
 
 include $(ROOT)/tools/sim.mk
 
@@ -79,7 +80,7 @@ run_dir    = $(BUILD_DIR)/$(SIM)/$(word 1,$(call fields,$(1)))
 .PHONY: test clean sim-run FORCE
 
 test: $(foreach r,$(RUNS),$(call run_dir,$(r))/status)
-	@$(PYTHON) $(UNIT_DIR)/unit_results.py --summary --known "$(KNOWN_ISSUES)" \
+	@$(PYTHON) $(ROOT)/dv/results.py --summary --known "$(KNOWN_ISSUES)" \
 	  $(foreach r,$(RUNS),$(call run_dir,$(r)))
 
 clean:
@@ -120,7 +121,7 @@ sim-run:
 	  UNIT_PARAMS="$(SIM_PARAMS)" UNIT_SEED=$(SEED); \
 	$(sim_run_$(SIM)); \
 	echo $$(( $$(date +%s) - start )) > $(RUN_DIR)/seconds
-	@$(PYTHON) $(UNIT_DIR)/unit_results.py --status $(RUN_DIR)
+	@$(PYTHON) $(ROOT)/dv/results.py --status $(RUN_DIR)
 
 # -----------------------------------------------------------------------------
 # Verilator with cocotb over VPI, from a random initial state
@@ -129,7 +130,7 @@ COCOTB_LIB_DIR  = $(shell cocotb-config --lib-dir)
 VERILATOR_MAIN  = $(shell cocotb-config --share)/lib/verilator/verilator.cpp
 VERILATOR_FLAGS = -cc --exe --build -j 2 --vpi --public-flat-rw --assert \
   --timescale 1ns/1ps --x-assign unique --x-initial unique -Wno-fatal \
-  --prefix Vtop -o Vtop -Mdir obj \
+  --prefix Vtop -o Vtop -Mdir obj $(if $(filter 1,$(LINE_COVERAGE)),--coverage-line --coverage-user) \
   -LDFLAGS "-Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator"
 
 sim_run_verilator = cd $(RUN_DIR) && { verilator $(VERILATOR_FLAGS) --top-module $(SIM_TOP) \
