@@ -19,6 +19,8 @@ from sw_model.thermal import ThermalPlant
 from sw_model.routing import NUM_DIRS, Coord, minimal_hops
 from sw_model.scoreboard import Scoreboard
 
+from perf_monitor import PerfMonitor
+
 CLOCK_NS = 4
 
 
@@ -33,6 +35,7 @@ class RunConfig:
         self.thermal_en = os.environ.get("SW_THERMAL_EN", "1") == "1"
         self.nonminimal_en = os.environ.get("SW_NONMINIMAL_EN", "1") == "1"
         self.random_init = os.environ.get("SW_RANDOM_INIT", "0") == "1"
+        self.perf_monitor = os.environ.get("SW_PERF_MONITOR", "1") == "1"
 
     @property
     def num_nodes(self) -> int:
@@ -386,3 +389,10 @@ class MeshEnv:
     # -------------------------------------------------------------------------
     def distance(self, a: int, b: int) -> int:
         return minimal_hops(self.coord(a), self.coord(b))
+
+    def perf_monitor(self) -> Optional[PerfMonitor]:
+        """Bandwidth-loss monitor, or None when the run turns it off
+        (SW_PERF_MONITOR=0, for timing the monitor itself)."""
+        if not self.cfg.perf_monitor:
+            return None
+        return PerfMonitor(self)

@@ -223,9 +223,14 @@ async def saturation(dut):
     feeders = [cocotb.start_soon(backlog(env, k, stop)) for k in range(env.num_nodes)]
     await ClockCycles(dut.clk_i, 400)
     window = 1200
+    monitor = env.perf_monitor()
+    if monitor:
+        monitor.start()
     before = env.flits_accepted
     await ClockCycles(dut.clk_i, window)
     rate = (env.flits_accepted - before) / window / env.num_nodes
+    if monitor:
+        monitor.stop()
     stop["now"] = True
     for task in feeders:
         await task
@@ -233,8 +238,12 @@ async def saturation(dut):
         *env.mesh, rate, SATURATION_TARGET, window)
     env.log.info(line)
     write_measurement("saturation", [line])
+    if monitor:
+        monitor.write("saturation, Tr_B, accepted flits/node/cycle %.3f" % rate)
     await env.wait_delivered(30000)
     env.check()
+    if monitor:
+        monitor.check()
     if rate < SATURATION_TARGET:
         raise TestFailure("saturation throughput %.3f flits/node/cycle below %.2f"
                           % (rate, SATURATION_TARGET))
