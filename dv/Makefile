@@ -17,6 +17,7 @@ SIM           ?=
 THERMAL_EN    ?= 1
 NONMINIMAL_EN ?= 1
 RANDOM_INIT   ?= 0
+LINE_COVERAGE ?= 0
 
 include $(ROOT)/tools/sim.mk
 
@@ -26,11 +27,17 @@ ifeq ($(strip $(SIM)),)
 SIM := $(SIM_DEFAULT)
 endif
 
-COCOTB_MODULES := top_traffic,top_ni,top_reset,top_thermal
+COCOTB_MODULES := top_traffic,top_ni,top_reset,top_thermal,top_regs,top_perf,top_faults
 COCOTB_MAKEFILES = $(shell cocotb-config --makefiles)
 SIM_TOP        := sw_mesh_tb
 RTL_FILELIST   ?= $(ROOT)/rtl/sw_mesh.f
 TB_SOURCES     ?= $(DV_DIR)/tb/sw_mesh_tb.sv
+
+# Runs of the node testbench, named in NODE_REGRESSION below
+NODE_MODULES   := top_node,top_regs
+NODE_TOP       := sw_node_tb
+NODE_FILELIST  ?= $(ROOT)/rtl/sw_node.f
+NODE_SOURCES   ?= $(DV_DIR)/tb/sw_node_tb.sv
 
 # -----------------------------------------------------------------------------
 # Verilator through cocotb's own makefiles
@@ -38,7 +45,7 @@ TB_SOURCES     ?= $(DV_DIR)/tb/sw_mesh_tb.sv
 # One build per mesh and option set, shared by its runs under a lock. The build
 # always allows a random start state; the plusarg of the run selects it.
 VERILATOR_ARGS := --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
-  -Wno-style -Wno-MULTIDRIVEN -j 3
+  -Wno-style -Wno-MULTIDRIVEN -j 3 $(if $(filter 1,$(LINE_COVERAGE)),--coverage-line --coverage-user)
 # The generated C++ of a mesh is large, so it is compiled without optimization
 VL_CXX_OPT     := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 VL_CONFIG       = $(R_MESH)_t$(R_THERMAL)n$(R_NONMIN)
@@ -91,21 +98,42 @@ REGRESSION := \
   drain_backpressure:2x2x2:1:1:1:0 \
   drain_backpressure:4x4x4:2:1:1:0 \
   flip_corners:2x2x2:1:1:0:0 \
-  thermal_loop:2x2x2:1:1:0:0
+  thermal_loop:2x2x2:1:1:0:0 \
+  last_max:2x2x2:1:1:1:0 \
+  reg_simultaneous:2x2x2:1:1:1:0 \
+  reg_held_sample:2x2x2:1:1:1:0 \
+  err_saturation:2x2x2:1:1:1:0
+
+# Node testbench runs; the mesh size sets the node's parameters
+NODE_REGRESSION := \
+  node_first_cycle:2x2x2:1:1:1:0 \
+  node_credits:2x2x2:1:1:1:0 \
+  node_reset_traffic:2x2x2:2:1:1:0 \
+  node_err_long:2x2x2:1:1:1:0
+NODE_TESTS      := $(foreach r,$(NODE_REGRESSION),$(firstword $(subst :, ,$(r))))
+REGRESSION      += $(NODE_REGRESSION)
 
 # Runs that fail against the specification and stay in as known issues, each
 # with a line in the known-issues list of the test plan
 KNOWN_ISSUES ?= saturation_4x4x4_1_1_1_0
 
+# Performance runs on 4x4x4, outside the regression because each takes minutes
+# (make perf). The saturation run prints the bandwidth-loss breakdown.
+PERF_RUNS := \
+  saturation:4x4x4:11:1:1:0 \
+  load_sweep:4x4x4:11:1:1:0 \
+  saturation_thb:4x4x4:11:1:1:0
+PERF_KNOWN_ISSUES ?= saturation_4x4x4_11_1_1_0
+
 SINGLE    := $(TEST):$(MESH):$(SEED):$(THERMAL_EN):$(NONMINIMAL_EN):$(RANDOM_INIT)
 fields     = $(subst :, ,$(1))
 run_name   = $(subst :,_,$(1))
-RUNS      := $(sort $(REGRESSION) $(if $(strip $(TEST)),$(SINGLE)))
+RUNS      := $(sort $(REGRESSION) $(PERF_RUNS) $(if $(strip $(TEST)),$(SINGLE)))
 
 # -----------------------------------------------------------------------------
 # Targets
 # -----------------------------------------------------------------------------
-.PHONY: test regression model single clean FORCE
+.PHONY: test regression model single coverage-runs perf clean FORCE
 
 ifeq ($(strip $(TEST)),)
 test: regression
@@ -114,11 +142,31 @@ test: single
 endif
 
 regression: model $(foreach r,$(REGRESSION),$(BUILD_DIR)/run/$(SIM)/$(call run_name,$(r))/status)
-	@$(PYTHON) $(DV_DIR)/tests/results.py --summary --known "$(KNOWN_ISSUES)" \
-	  $(BUILD_DIR)/model $(foreach r,$(REGRESSION),$(BUILD_DIR)/run/$(SIM)/$(call run_name,$(r)))
+	@$(PYTHON) $(DV_DIR)/results.py --summary --known "$(KNOWN_ISSUES)" \
+	  --pytest $(BUILD_DIR)/model $(foreach r,$(REGRESSION),$(BUILD_DIR)/run/$(SIM)/$(call run_name,$(r)))
 
 single: $(BUILD_DIR)/run/$(SIM)/$(call run_name,$(SINGLE))/status
-	@$(PYTHON) $(DV_DIR)/tests/results.py --summary $(BUILD_DIR)/run/$(SIM)/$(call run_name,$(SINGLE))
+	@$(PYTHON) $(DV_DIR)/results.py --summary $(BUILD_DIR)/run/$(SIM)/$(call run_name,$(SINGLE))
+
+perf: $(foreach r,$(PERF_RUNS),$(BUILD_DIR)/run/$(SIM)/$(call run_name,$(r))/status)
+	@$(PYTHON) $(DV_DIR)/results.py --summary --known "$(PERF_KNOWN_ISSUES)" \
+	  $(foreach r,$(PERF_RUNS),$(BUILD_DIR)/run/$(SIM)/$(call run_name,$(r)))
+
+# Runs of the coverage measurement: every 2x2x2 run of the regression. The
+# first run of each build is listed first, so that all builds start together,
+# and the runs of the default mesh build, which takes longest, come last.
+COVERAGE_RUNS  := $(foreach r,$(REGRESSION),$(if $(filter 2x2x2,$(word 2,$(call fields,$(r)))),$(r)))
+build_key       = $(if $(filter $(word 1,$(call fields,$(1))),$(NODE_TESTS)),node)_$(word 4,$(call fields,$(1)))$(word 5,$(call fields,$(1)))
+BUILD_KEYS     := $(sort $(foreach r,$(COVERAGE_RUNS),$(call build_key,$(r))))
+first_run       = $(firstword $(foreach r,$(COVERAGE_RUNS),$(if $(filter $(1),$(call build_key,$(r))),$(r))))
+COVERAGE_FIRST := $(foreach k,$(BUILD_KEYS),$(call first_run,$(k)))
+COVERAGE_REST  := $(filter-out $(COVERAGE_FIRST),$(COVERAGE_RUNS))
+COVERAGE_ORDER := $(COVERAGE_FIRST) $(foreach k,$(filter-out _11,$(BUILD_KEYS)) $(filter _11,$(BUILD_KEYS)),\
+  $(foreach r,$(COVERAGE_REST),$(if $(filter $(k),$(call build_key,$(r))),$(r))))
+
+coverage-runs: $(foreach r,$(COVERAGE_ORDER),$(BUILD_DIR)/run/$(SIM)/$(call run_name,$(r))/status)
+	@$(PYTHON) $(DV_DIR)/results.py --summary --known "$(KNOWN_ISSUES)" \
+	  $(foreach r,$(COVERAGE_RUNS),$(BUILD_DIR)/run/$(SIM)/$(call run_name,$(r)))
 
 model:
 	@mkdir -p $(BUILD_DIR)/model
@@ -146,7 +194,12 @@ mesh_dim = $(word $(2),$(subst x, ,$(1)))
 .PHONY: sim-run
 sim-run: RUN_DIR = $(BUILD_DIR)/run/$(SIM)/$(RUN)
 sim-run: SIM_FILELIST = $(RUN_DIR)/files.f
-sim-run: SIM_SOURCES = $(TB_SOURCES)
+sim-run: NODE_RUN = $(filter $(R_TEST),$(NODE_TESTS))
+sim-run: SIM_TOP = $(if $(NODE_RUN),$(NODE_TOP),sw_mesh_tb)
+sim-run: SIM_SOURCES = $(if $(NODE_RUN),$(NODE_SOURCES),$(TB_SOURCES))
+sim-run: RUN_FILELIST = $(if $(NODE_RUN),$(NODE_FILELIST),$(RTL_FILELIST))
+sim-run: RUN_MODULES = $(if $(NODE_RUN),$(NODE_MODULES),$(COCOTB_MODULES))
+sim-run: VL_CONFIG = $(if $(NODE_RUN),node_)$(R_MESH)_t$(R_THERMAL)n$(R_NONMIN)
 sim-run: SIM_SEED = $(R_SEED)
 sim-run: SIM_RANDOM_INIT = $(R_RANDOM)
 sim-run: SIM_PARAMS = MX=$(call mesh_dim,$(R_MESH),1) MY=$(call mesh_dim,$(R_MESH),2) \
@@ -154,9 +207,9 @@ sim-run: SIM_PARAMS = MX=$(call mesh_dim,$(R_MESH),1) MY=$(call mesh_dim,$(R_MES
 sim-run:
 	@rm -rf $(RUN_DIR) && mkdir -p $(RUN_DIR)
 	@sed -e 's|^+incdir+rtl|+incdir+$(ROOT)/rtl|' -e 's|^rtl/|$(ROOT)/rtl/|' \
-	  $(RTL_FILELIST) > $(SIM_FILELIST)
+	  $(RUN_FILELIST) > $(SIM_FILELIST)
 	@echo "run $(RUN) on $(SIM)"
-	@export COCOTB_TEST_MODULES=$(COCOTB_MODULES) \
+	@export COCOTB_TEST_MODULES=$(RUN_MODULES) \
 	  COCOTB_TEST_FILTER='[.]$(R_TEST)$$' \
 	  COCOTB_TOPLEVEL=$(SIM_TOP) \
 	  COCOTB_RESULTS_FILE=$(RUN_DIR)/results.xml \
@@ -167,4 +220,4 @@ sim-run:
 	  SW_MESH=$(R_MESH) SW_SEED=$(R_SEED) SW_THERMAL_EN=$(R_THERMAL) \
 	  SW_NONMINIMAL_EN=$(R_NONMIN) SW_RANDOM_INIT=$(R_RANDOM); \
 	$(sim_run_$(SIM))
-	@$(PYTHON) $(DV_DIR)/tests/results.py --status $(RUN_DIR)
+	@$(PYTHON) $(DV_DIR)/results.py --status $(RUN_DIR)

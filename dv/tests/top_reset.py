@@ -6,7 +6,7 @@ import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge, Timer
 
 from mesh_env import CLOCK_NS, MeshEnv, TestFailure
-from top_ni import ID_VALUE, REG_ID
+from top_ni import ID_VALUE, REG_ID, REG_IRQ_ENABLE
 from top_traffic import feed, uniform_dst
 
 
@@ -85,7 +85,9 @@ async def reset_first_cycle(dut):
     problems = []
     src, dst = 0, env.num_nodes - 1
 
-    for round_ in range(2):
+    # Rounds 0 and 1 read ID, round 2 writes IRQ_ENABLE
+    for round_ in range(3):
+        write = round_ == 2
         await env.assert_reset(4)
         problems += quiet_during_reset(env)
         env.forget_traffic()
@@ -94,7 +96,7 @@ async def reset_first_cycle(dut):
         packet = env.random_packet(src, dst, length=3)
         env.send(packet)
         node = dut.g_tb[src]
-        apb = dut.g_tb[dst if round_ else src]
+        apb = dut.g_tb[dst if round_ == 1 else src]
         await Timer(CLOCK_NS / 4, unit="ns")
         dut.rst_ni.value = 1
         accepted = cocotb.start_soon(edge_of_first(
@@ -109,8 +111,10 @@ async def reset_first_cycle(dut):
         env.in_reset = False
         apb.psel.value = 1
         apb.penable.value = 0
-        apb.pwrite.value = 0
-        apb.paddr.value = REG_ID
+        apb.pwrite.value = int(write)
+        apb.paddr.value = REG_IRQ_ENABLE if write else REG_ID
+        apb.pwdata.value = 0x1F
+        apb.pstrb.value = 0xF if write else 0
         await edge
         apb.penable.value = 1
         await edge
@@ -127,10 +131,15 @@ async def reset_first_cycle(dut):
         if any(ready_in_reset):
             problems.append("round %d: PREADY high in reset at edges 1-2: %s"
                             % (round_, ready_in_reset))
-        if not ready or error or data != ID_VALUE:
-            problems.append("round %d: APB read of ID in the first cycles after reset: "
+        if not ready or error or (data != ID_VALUE and not write):
+            problems.append("round %d: APB access in the first cycles after reset: "
                             "PREADY %d PSLVERR %d data %s" % (round_, ready, error, data))
         await env.wait_delivered(2000)
+        if write:
+            enable = await env.apb_read(src, REG_IRQ_ENABLE)
+            if enable != 0x1F:
+                problems.append("IRQ_ENABLE written in the first cycle reads 0x%x" % enable)
+            await env.apb_write(src, REG_IRQ_ENABLE, 0)
     env.check()
     if problems:
         raise TestFailure("; ".join(problems))

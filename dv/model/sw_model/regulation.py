@@ -80,6 +80,7 @@ class Regulation:
         self.drain_stall = 0
         self.state_changes = 0
         self.last_max = 0
+        self.apply_due = False
         self.history: List[tuple] = []
 
     # Thresholds and floor share the register block's refusal rules
@@ -167,6 +168,23 @@ class Regulation:
             return False
         self._apply(target)
         return True
+
+    def cycle(self, sample: Optional[int] = None,
+              confirm: bool = False) -> Optional[SampleResult]:
+        """One controller cycle with the outcomes of simultaneous events of
+        the datasheet (section 10.1). A held change due in this cycle goes in
+        first, and the sample then sees it as unconfirmed. A sample in the
+        cycle of a confirmation still sees the change as unconfirmed."""
+        if self.apply_due:
+            self.apply_due = False
+            self.apply_held()
+        result = None
+        if sample is not None:
+            result = self.sample(sample)
+        if confirm:
+            self.confirm()
+            self.apply_due = True
+        return result
 
 
 # -----------------------------------------------------------------------------
