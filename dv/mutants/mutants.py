@@ -12,6 +12,7 @@ repository under build/mutants/, never to the product sources.
          fixed list that applies to it
   run    applies each row to a copy and runs the test named in its row; the
          fault is killed when that test fails
+  prove  checks with eqy that a fault leaves its module equivalent
 """
 
 import argparse
@@ -269,6 +270,16 @@ def apply_fault(lines, index, row):
     lines[index] = indent + row["new"] + "\n"
 
 
+def elaborate(work):
+    return subprocess.run(
+        "slang --quiet --top sw_mesh -f rtl/sw_mesh.f",
+        shell=True,
+        cwd=work,
+        capture_output=True,
+        text=True,
+    )
+
+
 def run_one(row, keep):
     work = ROOT / "build" / "mutants" / f"m{int(row['id']):03d}"
     if work.exists():
@@ -285,19 +296,18 @@ def run_one(row, keep):
     index, where = locate(lines, row)
     if index is None:
         return row, "line gone", where
+    original = "".join(lines)
     apply_fault(lines, index, row)
     target.write_text("".join(lines))
 
     log = work / "mutant.log"
-    build = subprocess.run(
-        "slang --quiet --top sw_mesh -f rtl/sw_mesh.f",
-        shell=True,
-        cwd=work,
-        capture_output=True,
-        text=True,
-    )
+    build = elaborate(work)
     if build.returncode != 0:
         log.write_text(build.stdout + build.stderr)
+        # A copy taken while a source is being edited may not build at all
+        target.write_text(original)
+        if elaborate(work).returncode != 0:
+            return row, "no result", f"{where}, the copy does not build without the fault"
         return row, "does not build", f"{where}, {log.relative_to(ROOT)}"
 
     command = f"make {row['test']}"
@@ -305,13 +315,31 @@ def run_one(row, keep):
         result = subprocess.run(
             command, shell=True, cwd=work, stdout=handle, stderr=subprocess.STDOUT
         )
-    if result.returncode != 0:
-        outcome = "killed"
+    if result.returncode == 0:
+        outcome, reason = "survived", ""
     else:
-        outcome = "survived"
+        outcome, reason = failure_of(log.read_text(errors="replace"))
     if not keep and outcome == "killed":
         shutil.rmtree(work, ignore_errors=True)
-    return row, outcome, f"{where}, {log.relative_to(ROOT)}"
+    detail = f"{where}, {reason}" if reason else where
+    return row, outcome, f"{detail}, {log.relative_to(ROOT)}"
+
+
+# A failed test case (a check or the cycle watchdog) or an assertion message
+# kills a fault. A run that ends without results, for example on a simulator
+# build error, does not.
+ASSERTION = re.compile(r"assertion \S+ failed|Assertion failed", re.IGNORECASE)
+
+
+def failure_of(text):
+    failures = [line[len("failed: "):] for line in text.splitlines() if line.startswith("failed: ")]
+    for failure in failures:
+        name, _, problem = failure.partition(": ")
+        if "/" in name or ASSERTION.search(problem):
+            return "killed", failure[:160]
+    if failures:
+        return "no result", failures[0][:160]
+    return "no result", "test failed without a summary line"
 
 
 def run(args):
