@@ -8,6 +8,15 @@ documents. Each finding below is a case that broke the plan, the change that
 was taken, and the test or run that covers it. Findings 1 to 10 come from the
 first review and 11 to 13 from the second.
 
+A proposed change of the switch allocator was reviewed in the same way before
+its RTL, from the requirements, the microarchitecture and the change alone.
+The change kept a speculative stage A winner without its VC grant out of the
+output stage, so that an output is never left idle by a dropped grant. It
+raised saturation throughput by 0.014 flits per node per cycle on average over
+six seeds, short of the target, and the review found that it puts the VC
+allocator in series with the output stage. The change was therefore not taken.
+Findings 14 to 19 record that review.
+
 1. Findings
 ===========
 
@@ -57,4 +66,26 @@ The table lists every finding with its severity and where it is covered.
    13   An NI dropping the beats of a long over-  Medium    The NI counts as at a packet boundary while   drain_while_dropping test
         long packet holds the drain open long               it drops beats, and adopts the new state
         after its last flit has left                        word then
+   14   Keeping unmatched speculative winners     High      Change not taken. A matrix output stage       make synth of the change:
+        out of the output stage puts the VC                 whose pairwise order is computed beside the   +33 ps against +408 ps
+        allocator's arbiter and fan-in in series            VC allocator would be needed first
+        with the output arbiter (about 5 to 8
+        more levels in stage 2)
+   15   The worst path of that change starts at   Medium    Change not taken. Drive the VC allocator's    make synth worst-path report
+        an owned VC's output port, which the VC             port from the selection alone if the change
+        allocator never needs                               is taken up again
+   16   Registering the selection one-hot, one    Medium    Change not taken. The port changes would be   Route unit and allocator unit
+        of the proposed slack fixes, changes the            listed in the microarchitecture               testbenches, make lint
+        port types of three units and leaves the
+        owner's port decode in place
+   17   Deriving an output's released tail from   Low       Change not taken. The release must be kept    Allocator unit testbench,
+        the stage A pick gives one release bit              per output VC                                 release case on one output
+        per output, not per output VC
+   18   A head whose VC waits behind a filtered   Low       Change not taken. The waiting bound of such   Allocator unit testbench,
+        pick of its input can still win VC                  a VC is its own VC allocation bound plus one  starvation case
+        allocation and send a cycle later, so               cycle
+        the stated bound was wrong
+   19   The gain was quoted from two seeds only   Low       All six measured seeds are quoted (0.369 to   make test TEST=saturation
+                                                            0.426 with the change, 0.377 to 0.407         MESH=4x4x4, seeds 1 and 11 to
+                                                            without)                                      15
    ===  ========================================  ========  ============================================  ==============================

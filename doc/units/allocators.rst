@@ -26,16 +26,16 @@ The arbiter has the following ports.
 
 .. table:: sw_age_arbiter ports
 
-   ==============  ===  ========================  ==================================================
-   Port            Dir  Type                      Meaning
-   ==============  ===  ========================  ==================================================
+   ==============  ===  ===========================  ==================================================
+   Port            Dir  Type                         Meaning
+   ==============  ===  ===========================  ==================================================
    clk_i, rst_ni   in   logic
-   req_i           in   [NUM_REQS-1:0]            Request
-   high_i          in   [NUM_REQS-1:0]            Class bit, a set bit beats any age
-   age_i           in   [NUM_REQS-1:0][AGE_W-1:0] Age, the larger wins
-   advance_i       in   logic                     The grant was used, move the round-robin order
-   grant_o         out  [NUM_REQS-1:0]            One-hot grant, zero only without a request
-   ==============  ===  ========================  ==================================================
+   req_i           in   [NUM_REQS-1:0]               Request
+   high_i          in   [NUM_REQS-1:0]               Class bit, a set bit beats any age
+   age_i           in   [NUM_REQS-1:0][AGE_W-1:0]    Age, the larger wins
+   advance_i       in   logic                        The grant was used, move the round-robin order
+   grant_o         out  [NUM_REQS-1:0]               One-hot grant, zero only without a request
+   ==============  ===  ===========================  ==================================================
 
 1.2 Round-robin state
 ---------------------
