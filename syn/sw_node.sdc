@@ -30,21 +30,36 @@ set tile_in_min   40
 set tile_out_max  1050
 set tile_out_min  -40
 
-proc port_delays {ports in_max in_min out_max out_min} {
-  set inputs  [get_ports -quiet $ports -filter "direction == in"]
-  set outputs [get_ports -quiet $ports -filter "direction == out"]
-  if {[llength $inputs] > 0} {
-    set_input_delay  -clock clk -max $in_max  $inputs
-    set_input_delay  -clock clk -min $in_min  $inputs
+# Ports are picked by name, inputs ending in _i and outputs in _o. A pattern
+# that matches nothing stops the run, so no port is left untimed by a typo.
+proc ports_of {patterns} {
+  set ports [get_ports -quiet $patterns]
+  if {[llength $ports] == 0} {
+    error "sw_node.sdc: no port matches $patterns"
   }
-  if {[llength $outputs] > 0} {
-    set_output_delay -clock clk -max $out_max $outputs
-    set_output_delay -clock clk -min $out_min $outputs
-  }
+  return $ports
 }
 
-port_delays {link_* sb_*}            $link_in_max $link_in_min $link_out_max $link_out_min
-port_delays {s_axis_* m_axis_* p* irq_o} $tile_in_max $tile_in_min $tile_out_max $tile_out_min
+proc input_budget {patterns max min} {
+  set ports [ports_of $patterns]
+  set_input_delay -clock clk -max $max $ports
+  set_input_delay -clock clk -min $min $ports
+}
+
+proc output_budget {patterns max min} {
+  set ports [ports_of $patterns]
+  set_output_delay -clock clk -max $max $ports
+  set_output_delay -clock clk -min $min $ports
+}
+
+input_budget  {link_flit_i* link_credit_i* sb_i*} $link_in_max  $link_in_min
+output_budget {link_flit_o* link_credit_o* sb_o*} $link_out_max $link_out_min
+
+input_budget  {s_axis_tvalid_i s_axis_tdata_i* s_axis_tlast_i s_axis_tdest_i* s_axis_tuser_i*
+               m_axis_tready_i psel_i penable_i pwrite_i paddr_i* pwdata_i* pstrb_i*
+               pprot_i*} $tile_in_max $tile_in_min
+output_budget {s_axis_tready_o m_axis_tvalid_o m_axis_tdata_o* m_axis_tlast_o m_axis_tid_o*
+               m_axis_tuser_o* prdata_o* pready_o pslverr_o irq_o} $tile_out_max $tile_out_min
 
 # ----------------------------------------------------------------------------
 # Untimed inputs
