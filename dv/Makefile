@@ -27,7 +27,7 @@ ifeq ($(strip $(SIM)),)
 SIM := $(SIM_DEFAULT)
 endif
 
-COCOTB_MODULES := top_traffic,top_ni,top_reset,top_thermal,top_regs,top_perf,top_faults
+COCOTB_MODULES := top_traffic,top_ni,top_reset,top_thermal,top_regs,top_perf,top_faults,top_cover
 COCOTB_MAKEFILES = $(shell cocotb-config --makefiles)
 SIM_TOP        := sw_mesh_tb
 RTL_FILELIST   ?= $(ROOT)/rtl/sw_mesh.f
@@ -102,6 +102,7 @@ REGRESSION := \
   last_max:2x2x2:1:1:1:0 \
   reg_simultaneous:2x2x2:1:1:1:0 \
   reg_held_sample:2x2x2:1:1:1:0 \
+  w1c_runt_stream:2x2x2:1:1:1:0 \
   err_saturation:2x2x2:1:1:1:0
 
 # Node testbench runs; the mesh size sets the node's parameters
@@ -155,7 +156,12 @@ perf: $(foreach r,$(PERF_RUNS),$(BUILD_DIR)/run/$(SIM)/$(call run_name,$(r))/sta
 # Runs of the coverage measurement: every 2x2x2 run of the regression. The
 # first run of each build is listed first, so that all builds start together,
 # and the runs of the default mesh build, which takes longest, come last.
-COVERAGE_RUNS  := $(foreach r,$(REGRESSION),$(if $(filter 2x2x2,$(word 2,$(call fields,$(r)))),$(r)))
+# The runs that step the error counters to saturation are left out: under
+# Verilator err_saturation had not ended after nine minutes, and the
+# saturation carries no coverage point of its own. reg_simultaneous takes 18
+# minutes under Verilator, and w1c_runt_stream hits its cover point.
+COVERAGE_SKIP  := err_saturation node_err_long reg_simultaneous
+COVERAGE_RUNS  := $(foreach r,$(REGRESSION),$(if $(filter 2x2x2,$(word 2,$(call fields,$(r)))),$(if $(filter $(COVERAGE_SKIP),$(word 1,$(call fields,$(r)))),,$(r))))
 build_key       = $(if $(filter $(word 1,$(call fields,$(1))),$(NODE_TESTS)),node)_$(word 4,$(call fields,$(1)))$(word 5,$(call fields,$(1)))
 BUILD_KEYS     := $(sort $(foreach r,$(COVERAGE_RUNS),$(call build_key,$(r))))
 first_run       = $(firstword $(foreach r,$(COVERAGE_RUNS),$(if $(filter $(1),$(call build_key,$(r))),$(r))))
