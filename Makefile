@@ -18,7 +18,7 @@ PARAMS_nonminimal_off := -GNONMINIMAL_EN=0
 include tools/flow.mk
 include syn/asap7.mk
 
-.PHONY: all ci lint elab test synth model mutants mutants-ci clean help
+.PHONY: all ci lint elab test perf coverage formal synth pnr gls model mutants mutants-ci clean help
 
 all: lint test elab
 
@@ -26,7 +26,12 @@ help:
 	@echo "make lint     Verilator -Wall and slang on every shipped build"
 	@echo "make elab     synthesis-tool elaboration checks on every shipped build"
 	@echo "make test     regression; TEST=name MESH=XxYxZ SEED=n SIM=... for one test"
+	@echo "make perf     saturation breakdown, load sweep and Th_B saturation on 4x4x4"
+	@echo "make coverage line, branch and cover-point coverage under Verilator"
+	@echo "make formal   SymbiYosys proofs of the units at small sizes"
 	@echo "make synth    synthesis and timing of the full-size node"
+	@echo "make pnr      layout unit by unit, layout summary and netlist equivalence"
+	@echo "make gls      gate-level test and reset from X of the synthesized node"
 	@echo "make model    Murphi models of the drain barrier"
 	@echo "make mutants  planted-fault runs of the units whose tests pass"
 
@@ -86,6 +91,19 @@ ifeq ($(strip $(TEST)),)
 endif
 	$(MAKE) -C dv test
 
+# Performance runs on 4x4x4, outside CI
+perf:
+	$(MAKE) -C dv perf
+
+# ----------------------------------------------------------------------------
+# Coverage and formal proofs
+# ----------------------------------------------------------------------------
+coverage:
+	$(MAKE) -C dv/coverage
+
+formal:
+	$(MAKE) -C dv/formal
+
 # ----------------------------------------------------------------------------
 # Synthesis and timing of the full-size node
 # ----------------------------------------------------------------------------
@@ -94,6 +112,15 @@ synth:
 	$(SYNTH_RUN) sw_node $(NODE_FILES) syn/sw_node.sdc $(BUILD)/synth/sw_node $(ASAP7_SS_LIBS) \
 	  > $(BUILD)/synth/sw_node.log 2>&1 || { tail -20 $(BUILD)/synth/sw_node.log; exit 1; }
 	$(SYNTH_SUMMARY) $(BUILD)/synth/sw_node | tee $(BUILD)/synth/summary.txt
+
+# ----------------------------------------------------------------------------
+# Layout, equivalence and gate-level simulation (outside CI)
+# ----------------------------------------------------------------------------
+pnr:
+	$(MAKE) -C syn/pnr
+
+gls:
+	$(MAKE) -C dv/gls
 
 # ----------------------------------------------------------------------------
 # Protocol models
@@ -116,8 +143,10 @@ mutants-ci:
 ci:
 	$(MAKE) lint
 	$(MAKE) elab
+	$(MAKE) formal
 	$(MAKE) mutants-ci
 	$(MAKE) test
+	$(MAKE) coverage
 
 clean:
 	rm -rf $(BUILD)
