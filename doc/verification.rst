@@ -74,6 +74,97 @@ never wait on received packets, and they may pause inside a packet where a
 test asks for it. Sinks accept every delivered packet, with TREADY held high
 or dropped at random with a given probability per cycle.
 
+1.4 Node testbench
+------------------
+
+The node testbench top ``sw_node_tb`` (``dv/tb``) instantiates one ``sw_node``
+at (1,0,0) with the parameters of a 2×2×2 mesh. Its neighbors are West
+(0,0,0), North (1,1,0) and Up (1,0,1), and its sideband parent is at West. The
+links, credits and sideband links are split into plain fields in one generate
+scope per port, ``g_link[p]``. The tests (``dv/tests/top_node.py``) act as the
+six neighbors from one loop that runs once per cycle. They send a flit only
+against their own credit count, return a credit for every flit the node sends
+unless a test withholds it, and drive the parent's state word on the West
+sideband input. The other sideband inputs are held at zero, as in the mesh.
+The reset is released 1 ns after a clock edge, as from the mesh's reset
+synchronizer, so the next cycle is the first cycle out of reset.
+
+The testbench packs a sideband link as the idle flags (2 bits), the
+temperature maximum (10 bits) and the state word (25 bits), most significant
+first. The datasheet names these fields without giving their order. The
+order is confirmed by node_first_cycle through the throttle flag and the
+partial sent to the parent.
+
+1.5 Bandwidth-loss monitor
+--------------------------
+
+The monitor (``dv/tests/perf_monitor.py``) shows where the bandwidth of a
+loaded mesh is lost. A test takes it from ``MeshEnv.perf_monitor()`` and
+opens a window with ``start()`` and ``stop()``. In every cycle of the window
+it reads a few packed vectors of each router, its switch allocator and its NI
+ingress through their hierarchical names, with no net added to the RTL. A net
+that is missing stops the test with its name. The monitor also rebuilds the
+output selection of every head granted a VC from the previous cycle's credits,
+and the test fails if the rebuilt choice differs from the router's or an idle
+output cannot be explained. Both mean that the monitor no longer matches the
+RTL. Setting ``SW_PERF_MONITOR=0`` in the environment turns it off, which is
+used to time it.
+
+An output-cycle is classified when no flit is switched to the output (its
+switch grant is low) while the front flit of some input VC could use it. Such
+a flit either owns an output VC of that port, or is a head without a VC whose
+route mask holds the port. Each such flit is given the first reason that
+applies to it, checked in the order in which it would advance (ownership of
+the output VC, credit, selection, VC allocation, stage A, stage B) with the
+state of that cycle. The output-cycle then takes the reason with the
+highest precedence among its flits, and is counted as a dropped speculative
+winner whenever the second allocator stage picked an input for it.
+
+.. table:: Loss bins of an idle output, highest precedence first
+
+   ====  ==========================================  ==============================================================
+   Rank  Bin                                         Condition
+   ====  ==========================================  ==============================================================
+   1     Speculative winner dropped                  The output stage picked an input whose speculative request
+                                                     lost VC allocation
+   2     Lost the switch to another input            The flit was its input's pick and the output picked another
+   3     Stage A picked another VC of the input      The flit requested the switch, its input picked another VC,
+                                                     which was switched elsewhere or nowhere
+   4     Lost VC allocation                          A head selected this port and was not granted the VC
+   5     Head had selected another output            The VC here was free with a credit, the head chose another
+   6     No credit                                   The output VC of the flit's VC number had no credit
+   7     Output VC owned by another packet           A head's output VC here was owned
+   8     No selection yet                            The VC here is free with a credit now, but the head had no
+                                                     eligible port in the previous cycle, whose view the
+                                                     registered selection uses
+   ====  ==========================================  ==============================================================
+
+Rank 8 is not a loss of the allocators but of the selection register, and is
+kept apart so that every classified output-cycle has a bin. With the current
+allocators ranks 2 and 4 cannot be the highest reason of an output. The head
+that won the VC always reached the switch allocator, and an output stage that
+picked another input is a dropped speculative winner. The monitor therefore
+also counts every front flit once per idle output it could use, with its own
+reason, and reports how many stage A picks were switched elsewhere.
+
+An output-cycle without credit is further split by the neighbor's input VCs
+that the missing credits stand for. Either every such VC holds five flits, or
+at least one credit or flit is still in flight. The local output's credits
+stand for the NI egress buffer and are counted apart.
+
+For every node and cycle with TREADY low the NI ingress is classified as
+waiting for a credit of its VC with a beat of the open packet held, waiting
+for a credit with the previous packet's tail held, throttled at a packet
+start, or other. These are the only causes in the ingress (interface
+datasheet, section 6.2). Cycles with TVALID low are counted, so that gaps in
+the offered traffic show. The monitor further reports link utilization per
+dimension and layer, injection per layer, and the share of selections with
+two or more eligible ports, and of those decided by the tie order because the
+best credit count was shared. The tables go to the log and to
+``perf_breakdown.txt`` in the run folder, with the monitor's own processor
+time. In the saturation run on 4×4×4 it took 21.4 s of the simulator's 354.5 s,
+and two runs started together took 309.5 s with it and 286.6 s without it.
+
 2. Reference model
 ==================
 
@@ -88,7 +179,8 @@ The model is the Python package ``sw_model`` (``dv/model``).
                      modes, every L_th and the non-minimal moves on or off
    ``cdg``           Channel dependency graph per routing state, path walks and cycle search
    ``regulation``    State word packing and the regulation machine of section 9, per sample,
-                     with held changes, drain stall and throttle
+                     with held changes, drain stall and throttle, and per cycle with the
+                     simultaneous events of section 10.1
    ``thermal``       Thermal plant of Eq. (1) and (2) of the ArR-DTM paper (section 2) with a
                      first-order time constant, fed by each node's forwarded flits
    ``packets``       Header, tag and packet formats, and packet numbering
@@ -234,7 +326,125 @@ The top-level tests are listed below.
    apb_registers         2×2×2, also     Reset values, read and write, field masks, W1C, refused    Register map, section 10,
                          without         writes, read-only and partial-strobe writes with PSLVERR,  review finding 9
                          thermal         unmapped addresses, inactive controller registers
+   reg_simultaneous      2×2×2           The first five rows of the simultaneous events table,      Section 10.1
+                                         each swept over five cycles around the event and checked
+                                         against the model at every offset (see below)
+   reg_held_sample       2×2×2           The last row of that table: a cool sample swept around     Section 10.1
+                                         the application of a held change, kept open by a paused
+                                         old-epoch packet; CTRL_STATUS shows that every sample was
+                                         taken
+   err_saturation        2×2×2           65,533 runts on node 1 and as many two-beat packets with   Counter saturation, sections
+                                         a bad destination on node 2 at once, one beat per cycle,   6.3 and 10
+                                         then four more of each one at a time: the count reaches
+                                         0xFFFF and stays there, and every error sets the status
+                                         bit and irq_o again after a W1C
+   last_max              2×2×2           Eight samples of random codes under the reset thresholds:  Register map, section 10
+                                         CTRL_STATUS 25:16 equals each sample's maximum, and bits
+                                         8:0 keep their reset value
    ====================  ==============  =========================================================  ===============================
+
+The tests reg_simultaneous and reg_held_sample drive the APB and AXI ports
+themselves, so that each transfer lands in a chosen cycle, numbered by
+``mon_cycle``. A register write
+takes effect at the end of its access phase. A sample is in the cycle before
+the root's state word changes, and a drain confirmation or the application of
+a held change in the cycle before drained or the new epoch is seen. The
+cycle in which a runt sets its status bit is found first by reads swept over
+the cycles after the runt, since a read returns the value of its setup
+cycle. Each row is then run at the offsets -2 to +2 of the write or the
+sample from the event, with a reset before each run where the row needs the
+first sample. The test checks every offset against the outcomes below. For
+the last two rows of the datasheet's table they come from the regulation
+model stepped cycle by cycle, with the drain confirmations seen in the mesh.
+
+.. table:: Sweeps of the simultaneous events
+
+   ===========================================  ================================================
+   Row and offset                               Expected outcome
+   ===========================================  ================================================
+   W1C of RUNT, offset ≤ 0 from the event       RUNT stays set
+   W1C of RUNT, offset +1 and +2                RUNT clear
+   THRESH write, offset < 0 from the sample     The sample uses the new thresholds, both for a
+                                                write that makes it hot and one that makes it
+                                                quiet
+   THRESH write, offset ≥ 0                     The sample uses the old thresholds
+   SAMPLE_PERIOD 100 to 60, offset < 0          The interval after that sample is 60 cycles
+   SAMPLE_PERIOD 100 to 60, offset ≥ 0          The interval after that sample is 100, the next
+                                                one 60
+   Hot sample, offset ≤ 0 from confirmation     No change, throttle set, DRAIN_STALL in
+                                                IRQ_STATUS and CTRL_STATUS
+   Hot sample, offset ≥ +1                      The change is applied
+   Cool sample, offset ≤ -1 from the held       The held change is applied, and the sample adds
+   change's application (-1 is the              nothing
+   confirmation cycle)
+   Cool sample, offset ≥ 0                      The sample sees the applied change as
+                                                unconfirmed and holds the next one (Tr_B), which
+                                                is applied after its drain
+   ===========================================  ================================================
+
+A counter event at 0xFFFF is the last step of err_saturation and node_err_long.
+
+The tests on the node testbench are listed below.
+
+.. table:: Node tests
+
+   ====================  ==============  =========================================================  ===============================
+   Test                  Parameters      Checks                                                     Covers
+   ====================  ==============  =========================================================  ===============================
+   node_first_cycle      2×2×2           Reset twice; in the first cycle out of reset head flits    Reset requirements, sections 3,
+                                         on West and North, an AXI beat, an APB write (then a       8.2 and 11
+                                         read) and a throttle pulse on the sideband; the beat is
+                                         accepted in that cycle, the through flit is on its next
+                                         link three cycles later with the route mask of the next
+                                         node, the local packet is delivered with TREADY high from
+                                         the first cycle, one credit per flit, THROTTLE set; a
+                                         pulse during reset is not taken; the partial to the
+                                         parent and the adoption of a new epoch
+   node_credits          2×2×2           Five flits per VC leave without credits, the other VC      Credit protocol, section 3.2
+                                         keeps its own five, a credit returned in cycle c gives
+                                         the next flit on the link in c+3; with TREADY low the
+                                         input VC takes no more than its credits allow, and all
+                                         credits come home
+   node_reset_traffic    2×2×2           Reset with traffic and backpressure on the AXI ports and   Reset requirements, section 11
+                                         three links; every valid, TREADY and PREADY low from the
+                                         moment rst_ni falls; afterwards five flits per VC leave
+                                         each output with no credit back, five flits per VC are
+                                         taken on every input at once, and all traffic is
+                                         delivered
+   node_err_long         2×2×2           65,533 nine-beat packets to the node itself, one beat per  Counter saturation, sections
+                                         cycle, then four more one at a time: ERR_LONG reaches      6.3 and 10
+                                         0xFFFF and stays there; status bit and irq_o as in
+                                         err_saturation
+   ====================  ==============  =========================================================  ===============================
+
+Over-long packets need nine beats each, so 65,535 of them take about 590,000
+cycles. With nine-beat packets at one beat per cycle the 2×2×2 mesh simulated
+about 1,100 cycles per second and the single node about 2,500, so ERR_LONG is
+driven on the node testbench, which holds the same network interface, and the
+other two counters on the mesh. On the shared machine, with a load average
+near 30, err_saturation took 3.0 minutes and node_err_long 9.6 minutes of
+wall time (1.6 and 4.1 minutes of processor time).
+
+The first cycle out of reset is tested on each port as follows.
+
+.. table:: First cycle out of reset by port
+
+   ====================  ======================================  ================================================
+   Port                  Tests                                   Transfer in the first cycle
+   ====================  ======================================  ================================================
+   AXI slave             reset_first_cycle, node_first_cycle     A beat offered is accepted
+   AXI master            node_first_cycle                        TREADY high; a packet that entered on a link in
+                                                                 the first cycle is delivered
+   APB                   reset_first_cycle, node_first_cycle     Setup phase of a read of ID or a write of
+                                                                 IRQ_ENABLE
+   Router link inputs    node_first_cycle                        Head flits on two ports are taken and forwarded
+   Credit outputs        node_first_cycle                        A credit for each of those flits
+   Link outputs          node_credits, node_reset_traffic        Five flits per VC from full credits
+   Credit inputs         none                                    No flit is outstanding after reset, so a credit
+                                                                 cannot legally arrive in the first cycle
+   Sideband input        node_first_cycle                        A throttle pulse sets THROTTLE
+   Sideband output       node_first_cycle                        Partial to the parent with the node's code
+   ====================  ======================================  ================================================
 
 The header test (pytest, ``dv/tests/test_reg_header.py``) compiles the C
 register header and checks every register offset, the interrupt bits, the
@@ -326,6 +536,110 @@ simulator, by the make target given with each.
 Every distance from 0 to 9 on 4×4×4 gives exactly 3(D+1)+4 cycles. Each run
 writes its figures to ``measurements.txt`` in its run folder.
 
+5.1 Where saturation bandwidth is lost
+--------------------------------------
+
+The performance runs below are not part of the regression because each takes
+several minutes on 4×4×4. ``make -C dv perf`` runs all three, and each also
+runs alone with ``make test TEST=name MESH=4x4x4 SEED=11``.
+
+.. table:: Performance runs
+
+   ==============  ===================================================================================
+   Test            Measures
+   ==============  ===================================================================================
+   saturation      The saturation test of the regression at seed 11, with the bandwidth-loss monitor
+                   (section 1.5) over its 1,200-cycle window
+   load_sweep      Open-loop Bernoulli injection of uniform random 2 to 8-flit packets of both classes
+                   at 0.1 to 0.6 flits/node/cycle, each point 300 cycles of warm-up and a 1,000-cycle
+                   window, then drained. Accepted load and mean latency from creation to tail
+                   delivery per point. Below the saturation target of 0.45, accepted load must be
+                   within 5 % of the load generated in the window. The scoreboard checks every packet
+   saturation_thb  Saturation throughput as in the saturation test, in Tr_B and then in Th_B at each
+                   L_th from MZ-1 down to 0 and at MZ. Each state is reached through the controller as
+                   firmware would: THRESH with T_L 600 and T_S 200, SAMPLE_PERIOD 256, and sensor codes
+                   of 700 for one sample (100 for the return to L_th = MZ), then 400 so that the state
+                   holds. Traffic stops and is delivered before each change, so that the drain is
+                   confirmed before the next sample and the throttle stays off. There is no target
+   ==============  ===================================================================================
+
+The breakdown of the saturation run on the committed RTL is given below
+(``make test TEST=saturation MESH=4x4x4 SEED=11``, 0.407 flits/node/cycle
+accepted). Of 422,048 connected output-cycles in the window, 35.9 % carried a
+flit, 39.7 % were idle with no front flit that could use them, and 24.3 %
+were idle while one could.
+
+.. table:: Idle output-cycles with a waiting front flit, saturation, seed 11
+
+   ==========================================  ========  =========
+   Bin                                         Cycles    Share (%)
+   ==========================================  ========  =========
+   Speculative winner dropped                  2,175     2.1
+   Lost the switch to another input            0         0.0
+   Stage A picked another VC of the input      13,297    12.9
+   Lost VC allocation                          0         0.0
+   Head had selected another output            3,577     3.5
+   No credit                                   80,958    78.8
+   Output VC owned by another packet           1,224     1.2
+   No selection yet                            1,488     1.4
+   ==========================================  ========  =========
+
+Of the output-cycles without credit, 60,437 (58.8 % of the idle output-cycles
+above) waited for neighbor input VCs that all held five flits, 18,928 (18.4 %)
+had a credit or flit in flight, and 1,593 (1.6 %) were at the local output.
+
+In the same window TREADY was low in 59.3 % of node-cycles, always while a
+beat waited for a credit toward the router's local input (47.1 % inside a
+packet, 12.2 % with the previous tail held). TVALID never went low, so the
+offered traffic had no gaps. Of the 30,262 heads granted a VC, 15.5 % had two
+or more eligible ports, and 5.8 % were decided by the tie order. Egress
+delivered 0.408 flits/node/cycle in the window, so the accepted figure is not
+raised by buffers filling. Injection is uneven. One node injected 0.207
+flits/cycle and another 0.620, and layer 0 injected 0.489 per node against
+0.36 on layers 1 and 2. Link utilization falls from about 0.40 flits/cycle on
+the horizontal links of layer 0 to 0.24 on layer 3.
+
+The load sweep gave the figures below (``make test TEST=load_sweep
+MESH=4x4x4 SEED=11``). Offered load is the load that the sources generated in
+the window, and latency runs from the creation of a packet at its source to
+the delivery of its tail, so it includes the wait in the source queue.
+
+.. table:: Load sweep, 4×4×4, seed 11
+
+   =======  =======  ========  =========  ===========  ==============
+   Nominal  Offered  Accepted  Delivered  Latency (c)  In network (c)
+   =======  =======  ========  =========  ===========  ==============
+   0.1      0.100    0.101     0.100      26.2         24.0
+   0.2      0.201    0.201     0.201      28.8         26.2
+   0.3      0.295    0.296     0.297      32.4         29.2
+   0.4      0.399    0.392     0.391      57.8         39.6
+   0.5      0.505    0.425     0.420      158.2        54.3
+   0.6      0.606    0.420     0.419      369.5        56.1
+   =======  =======  ========  =========  ===========  ==============
+
+Loads are in flits/node/cycle. Above 0.4 the sources' queues grow, so the
+latency of those points depends on the window length. The points at 0.5 and
+0.6 deliver about 0.42, more than the 0.407 of the saturation test, whose
+sources are all backlogged from its first cycle. The cause of the difference
+was not investigated.
+
+Saturation throughput in each routing state is listed below (``make test
+TEST=saturation_thb MESH=4x4x4 SEED=11``). It falls as L_th moves toward the
+heat sink, as the reference paper's Fig. 6 expects.
+
+.. table:: Saturation throughput by routing state, 4×4×4, seed 11
+
+   ======================  =======================
+   State                   Accepted (flits/node/c)
+   ======================  =======================
+   Tr_B                    0.407
+   Th_B, L_th = 4 (MZ)     0.395
+   Th_B, L_th = 3          0.394
+   Th_B, L_th = 2          0.336
+   Th_B, L_th = 1          0.321
+   Th_B, L_th = 0          0.283
+   ======================  =======================
+
 6. Known issues
 ===============
 
@@ -339,37 +653,531 @@ they are reported but do not fail the regression.
    Run                            Issue
    =============================  ===================================================================
    saturation_4x4x4_1_1_1_0       0.404 accepted flits per node per cycle against the target of 0.45.
+   saturation_4x4x4_11_1_1_0      The same run at seed 11 in ``make perf``: 0.407 against 0.45.
    =============================  ===================================================================
 
-The following are not covered yet: the simultaneous events of section 10.1,
-saturation of the error counters at 0xFFFF, and line and branch coverage.
+Line and branch holes and the excluded coverage points are listed in section 10.
 
 7. Planted faults
 =================
 
 The faults below are deliberate test bugs, used only to show that the tests
 catch real faults. Each is a one-line change of the RTL, applied by
-``dv/mutants/mutants.py`` to a copy of the repository under ``build``, never to
-the product sources. The script drew the 30 lines once with shuf across the
-units, half of them in control logic, and gave each the first operator of a
-fixed list that applies to it. The table was committed before any run.
+``dv/mutants/mutants.py`` to a copy of the repository under
+``build/mutants``, never to the product sources. The table holds 40 faults,
+20 in control logic and 20 in the datapath.
 
-``make mutants`` runs every row and ``make mutants-ci`` the rows marked for
-CI. A fault counts as caught when the named test fails, by a check, an
-assertion or the cycle watchdog. A fault that does not build leaves the
-table: fault 25 cut a part-select out of range, so it left, and fault 31 was
-drawn in its place. Of the 30 faults, 28 are caught by the test named in
-their row. Fault 20 widens a slice that is then truncated to the same bits,
-and was proved equivalent to the design with eqy (``mutants.py prove``).
-Fault 26 removes the reset value of the register that drives TUSER and is
-waived, with the reason in its row.
+7.1 Drawing the table
+---------------------
 
-The table holds 20 faults in control logic and 10 in the datapath, not the
-intended half of each. The first draw classified lines by their target and
-counted the fields of the state word as datapath. The labels were corrected
-afterwards, and rows cannot leave the table for that reason.
+The script draws lines with shuf, seeded by a hash chain of a seed word, and
+gives each line the first operator of a fixed list that applies to it. A line
+is datapath when the target of its assignment names a datapath word (data,
+header, flit, mask, temperature and the like) and no flag (idle, valid,
+ready, empty, full, owns, grant, req). Every other line is control logic.
+Each draw only adds rows, and a table is committed before any of its rows
+runs.
+
+The first draw took 30 lines across the units. It counted the fields of the
+state word as datapath, so the labels were corrected afterwards to 20 control
+and 10 datapath rows. Fault 25 of that draw cut a part-select out of range,
+did not build and left the table, and fault 31 was drawn in its place.
+
+A second draw added datapath rows only, until both kinds held 20, with the
+command below.
+
+.. code-block:: sh
+
+   python3 dv/mutants/mutants.py draw --kind data --count 10 --seed sternway-data \
+     --exclude rtl/sw_route_unit.sv,rtl/sw_vc_alloc.sv,rtl/sw_sw_alloc.sv,rtl/sw_age_arbiter.sv,rtl/sw_router.sv
+
+It took its lines only from files outside the route unit's output selection,
+the allocators, the age arbiter and the router top, because those files were
+under redesign and their lines could go. Fault 36 of this draw repeated the
+line and operator of fault 25, so one more row (fault 42) was drawn with the
+seed ``sternway-data-2`` before the table was committed. Fault 36 did not
+build and left the table. The flag words of the classification were added
+before the second draw and change none of the first draw's labels.
+
+7.2 Running the faults
+----------------------
+
+``make mutants`` runs every row and ``make mutants-ci`` the 38 rows marked
+for CI, four at a time (``JOBS=n`` changes this). Each row runs the make
+arguments of its test column inside the copy. The rows of the routing
+function name the run ``route_fn_nonmin1`` of the unit testbench, which
+covers the default build, to keep the CI run short.
+
+A fault counts as caught when its test fails by a failed test case (a check
+or the cycle watchdog) or by an assertion message. A test that ends without
+results, for example on a simulator build error, is reported as no result. A
+fault that does not build, and a row whose old text is gone, are reported as
+such. None of these counts as caught, and each fails the target.
+
+Other work moves lines, so a row whose line no longer holds its old text is
+looked up by that text. When the text occurs exactly once in the file, the
+fault is applied there and the run output says "moved to line N". When it
+occurs more than once, or not at all, the row is reported as gone.
+
+7.3 Results
+-----------
+
+All 38 CI rows were run by ``make mutants-ci``, and each is caught by the
+test named in its row. Faults 27, 32 and 35
+were run again by ``mutants.py run --ids 27,32,35`` because their first
+copies did not build even without the fault. Fault 20 widens a slice that is
+then truncated to the same bits, and was proved equivalent to the design with
+eqy (``mutants.py prove``). Fault 26 removes the reset value of the register
+that drives TUSER and is waived, with the reason in its row. These two are
+the only rows outside CI.
+
+Fault 39 holds the register of the last sampled maximum, which reaches only
+CTRL_STATUS 25:16. It survived flip_corners, which does not read that field,
+so the test last_max was added (section 4) and the row now names it.
+
+``make mutants-ci`` took 12 min 51 s with four jobs, on a machine of 8 cores
+shared with other jobs at a load average near 35. Its processes used 16 min
+47 s of processor time.
+
+The faults of the second draw gave the results below.
+
+.. table:: Faults of the second draw
+
+   =====  ====================  =============  =============================  ===========================================
+   Fault  File and line         Operator       Test                           Result
+   =====  ====================  =============  =============================  ===========================================
+   32     sw_sideband.sv 116    hold_register  Unit sideband                  Caught, 2,815 of 17,964 checks failed
+   33     sw_ni_egress.sv 204   hold_register  ni_errors                      Caught, X on TDATA fails the test case
+   34     sw_input_unit.sv 213  hold_register  mesh_uniform                   Caught by a route unit assertion
+   35     sw_route_fn.sv 102    eq_to_ne       Unit route, route_fn_nonmin1   Caught, 44,733 sweep checks failed
+   36     sw_input_unit.sv 355  minus_to_plus  mesh_uniform                   Does not build, left the table
+   37     sw_route_fn.sv 69     eq_to_ne       Unit route, route_fn_nonmin1   Caught, 51,278 sweep checks failed
+   38     sw_ni_ingress.sv 296  hold_register  ni_errors                      Caught by a route unit assertion
+   39     sw_ctrl.sv 263        hold_register  last_max                       Survived flip_corners, caught by last_max
+   40     sw_route_fn.sv 202    and_to_or      Unit route, route_fn_nonmin1   Caught, 759,654 sweep checks failed
+   41     sw_ni_egress.sv 193   hold_register  ni_errors                      Caught, TID mismatch at egress
+   42     sw_regs.sv 286        hold_register  apb_registers                  Caught, 61 register mismatches
+   =====  ====================  =============  =============================  ===========================================
 
 The table is the CSV file ``dv/mutants/mutants.csv``, with one row per fault:
 its unit, file and line, control or data, the operator, the old and new text,
 the make arguments of the test that catches it, whether CI runs it, and a
 note for a fault that is proved equivalent or waived.
+
+8. Gate-level simulation
+========================
+
+``make gls`` synthesizes the node from the current RTL at the parameters of
+the 2×2×2 mesh (MX = MY = MZ = 2, THERMAL_EN = 1, NONMINIMAL_EN = 1) and runs
+the two checks below against the netlist. The netlist is written under
+``build/gls`` and is never committed. It is simulated with the PDK's ASAP7
+cell models and without timing, and every register starts unknown.
+
+The netlist module is renamed ``sw_node_gate``. ``dv/gls/sw_node.sv`` stands
+in for the RTL node with the same parameters and ports and instantiates it,
+so the mesh RTL and the mesh testbench are used unchanged. A configuration
+binds nodes 0 and 7 to the stand-in and the other six nodes to the RTL.
+Node 0 is the root, with the active regulation controller, and carries
+traffic on its links to +x, +y and +z, while node 7 uses those to -x, -y and
+-z, so every link port of the netlist carries traffic. The mesh monitor reads
+the state word of the root's controller. The netlist holds that word only in
+registers, so the stand-in reads them under the names that the synthesis run
+records for them. The make variable ``GATE_NODES`` selects other nodes.
+
+The checks are listed below.
+
+.. table:: Gate-level checks
+
+   =========================  ==============================================================
+   Check                      Passes when
+   =========================  ==============================================================
+   Mesh test                  ``mesh_uniform`` with seed 1 and the scoreboard passes by the
+                              rules of section 3, and the log shows both netlist nodes bound
+   Reset from unknown state   The root and node (1,1,1), each a netlist, meet every rule
+                              below (``dv/gls/sw_node_reset_tb.sv``)
+   =========================  ==============================================================
+
+The reset testbench runs the clock for four cycles with reset released and
+requires the valids and readies of both nodes to be unknown then, so a known
+start cannot pass unnoticed. It then asserts ``rst_ni`` between clock edges
+for eight cycles. From the assertion on, every link flit and credit valid,
+TVALID, TREADY and PREADY must be low (datasheet section 11). For 64 cycles
+after the release, these and PSLVERR, ``irq_o``, and the idle flags and state
+word of every sideband output must be known. The sideband carries no valid,
+so its idle flags and state word are checked in its place. Only the valids,
+selects, readies and the temperature code are driven. TDATA, TDEST, the APB
+address and data, and every link field other than the valid stay unknown
+throughout. The sideband inputs are held at zero, as at the edge of the mesh.
+
+The results below were measured with ``make gls`` on the shared machine,
+with three synthesis threads and a load average of about 35 on eight cores.
+The whole target took 7 min 8 s.
+
+.. table:: Gate-level results
+
+   ==========================  ==========================================  ============
+   Step                        Result                                      Wall time
+   ==========================  ==========================================  ============
+   Synthesis of the node       194,889 cells, 50,390 registers             30 s
+   Reset from unknown state    Pass                                        5 s
+   Mesh test, nodes 0 and 7    Pass, 320 packets in 458 cycles             390 s
+   ==========================  ==========================================  ============
+
+The mesh test ended in the same cycle and with the same 461 head hops as the
+all-RTL run of the same seed and RTL. Under that load the RTL mesh simulated
+64 to 166 cycles a second, one netlist node among RTL nodes about 3.6, and two
+1.3 to 1.7. A mesh of eight netlist nodes grew to 8 GB of memory and was
+killed after eleven minutes, while the shared machine's memory was nearly full
+and before the test ended, so it is not part of ``make gls``.
+
+The test's own watchdog allows 20,000 cycles, which would take over an hour
+at gate level, so the mesh run also ends at a cycle limit (``MESH_CYCLE_LIMIT``,
+2,000 cycles by default) and then fails.
+
+To show that the checks can fail, two deliberate test faults were applied to
+the netlist in ``build/gls``, never to a committed file. With the asynchronous
+reset of the TVALID register tied off, the reset check failed at the reset
+assertion. With one TDATA output bit of node 0 inverted, packets to node 0
+were never delivered and the mesh run failed at a limit of 1,000 cycles.
+
+Not covered at gate level: the builds with THERMAL_EN = 0 or NONMINIMAL_EN = 0,
+mesh sizes other than 2×2×2, links between two netlist nodes, and timing,
+which the layout flow checks (``make pnr``).
+
+9. Formal proofs
+================
+
+``make formal`` proves the properties below with SymbiYosys, each on one unit
+or a small group of units at a small size. A proof is a harness module in
+``dv/formal`` that instantiates the RTL unchanged, drives its inputs freely
+within the assumptions of section 9.2, and states its properties as immediate
+assertions, because the proof tools take no concurrent SVA. The RTL is read
+with ``SYNTHESIS`` defined, so its own SVA is left out of the proofs. Each
+property is also written as concurrent SVA in the RTL (section 9.3), where it
+runs in every simulation.
+
+Every proof must close in full, by k-induction with the smtbmc engine or by
+PDR (abc pdr), which needs no depth. A proof that fails, ends undecided or
+runs past 240 s fails the target, and so does a missing tool. The target
+prints one line per proof and took 2 min 28 s on two cores.
+
+9.1 Proofs
+----------
+
+The proofs and their results are listed below. Each was run by ``make formal``.
+
+.. table:: Formal proofs
+
+   =====================  ====================================================  ========================  ===============  =========  ======
+   Proof                  Properties                                            Size                      Engine           Depth      Result
+   =====================  ====================================================  ========================  ===============  =========  ======
+   input_unit             Flits of each VC leave in the order they arrived,     One input unit, 4 VCs     smtbmc bitwuzla  full, k=3  Pass
+                          exactly once, with head, tail, header and payload     of 5 flits
+                          intact. No write reaches a full VC. Front, empty
+                          and valid flags match the occupancy.
+   credit_link            Every credit counter stays within 0 to 5. Credits,    Output unit, link and     smtbmc bitwuzla  full, k=3  Pass
+                          flits in the crossbar stage and on the link,          input unit, 4 VCs
+                          buffered flits and the credit on its way back add
+                          up to 5 per VC.
+   ni_ingress             A head carries mode, L_th and epoch of the word       Ingress, destinations     abc pdr          full       Pass
+                          adopted at the last boundary before its first beat,   in 2×2×2
+                          and the class, destination and source of the
+                          packet. Every flit of a packet carries the head's
+                          stamp and uses the VC of its epoch.
+   ctrl                   The next state word and the drain stall pulse         Controller, MZ = 4        smtbmc bitwuzla  full, k=3  Pass
+                          follow the table of datasheet section 9 in every
+                          cycle, including the held change. An epoch flips
+                          only while drained is set and clears it, so at most
+                          one change is unconfirmed.
+   sideband.mesh211       While the root shows drained, no node holds, or can   2×1×1 sideband nodes      abc pdr          full       Pass
+                          still create, a flit or credit of the old set.        with stand-in routers
+   sideband.mesh221       As above                                              2×2×1                     abc pdr          full       Pass
+   sideband.mesh222       As above                                              2×2×2                     abc pdr          full       Pass
+   vc_alloc               One owner per output VC, granted only while free      7 ports, 4 VCs            smtbmc bitwuzla  full, k=2  Pass
+                          and with a credit, only to a requesting head. An
+                          input VC holds at most one output VC.
+   sw_alloc               The grants are a matching: one VC per input, one      7 ports, 4 VCs            smtbmc bitwuzla  full, k=2  Pass
+                          input per output, each grant requested, both views
+                          naming each other, a speculative grant only with
+                          its VC grant.
+   age_arbiter.vc_bound   A held request waits through at most 8 cycles in      7 requesters, 2-bit ages  abc pdr          full       Pass
+                          which the arbiter grants another requester.
+   age_arbiter.sa_bound   As above with the two classes, for a request of the   4 requesters, 2-bit ages  abc pdr          full       Pass
+                          upper class: at most 5.
+   age_arbiter.age_width  As vc_bound with wider ages: at most 5.               4 requesters, 3-bit ages  abc pdr          full       Pass
+   =====================  ====================================================  ========================  ===============  =========  ======
+
+The waiting bound of the age arbiter is NUM_REQS + 1 grants to others. A
+requester that wins has its age reset to zero and can never again be older
+than the waiting one, so it can pass it again only by an equal saturated age,
+where the round-robin order decides. The bound is the least that holds, because
+with one grant less the proof fails at 4, 5, 6 and 7 requesters. With 4 requesters
+it is the same for 2-, 3- and 4-bit ages. Seven requesters with classes and
+2-bit ages passed the same bound in a run of three minutes, outside the
+target. Seven requesters with 4-bit ages did not finish in five minutes and
+are not proved. The bound counts grants, not cycles, so a head waits at most
+NUM_REQS + 1 packets of others on its output VC. How long those take depends
+on their length and credits.
+
+9.2 Assumptions
+---------------
+
+Each assumption of a harness is an obligation of the unit on the other side
+of the interface, checked as listed below.
+
+.. table:: Assumptions and where they are checked
+
+   ===============================================  ==================  ===============================================
+   Assumption                                       Proofs              Checked by
+   ===============================================  ==================  ===============================================
+   A flit is sent only on a credit, and the         input_unit          credit_link proof, ``a_spend_with_credit``
+   credit comes back without delay                                      (output unit)
+   Flits of a VC arrive as packets of two or more   input_unit,         ``a_write_framing`` (input unit), ni_ingress
+   flits                                            credit_link         proof and ``a_head_opens``, ``a_body_in_packet``
+                                                                        (ingress)
+   A VC grant goes only to a valid head that owns   input_unit,         ``a_va_grant_free_head`` (input unit),
+   no output VC, and only for a free output VC      credit_link         vc_alloc proof, ``a_grant_free_vc``
+   with a credit                                                        (output unit)
+   A switch grant goes only to a valid front that   input_unit,         ``a_pop_front_valid``, ``a_pop_owned``,
+   owns an output VC or gets it in the same         credit_link         ``a_va_grant_apart_from_tail`` (input unit),
+   cycle, and only with a credit                                        ``a_spend_with_credit`` (output unit)
+   The crossbar delivers the granted VC's flit one  credit_link         ``a_crossed_valid_match``, ``a_crossed_vc_match``
+   cycle after the grant                                                (output unit)
+   The tile holds TVALID and the beat until TREADY  ni_ingress          ``m_tvalid_held``, ``m_tpayload_stable``
+                                                                        (ingress), asserted in simulation
+   The router returns a credit only for a flit it   ni_ingress          ``a_in_flight_max`` (ingress)
+   has received
+   T_S is below T_L, period and floor are nonzero,  ctrl, sideband      ``m_thresholds_ordered``, ``m_period_nonzero``,
+   the root strap is fixed                                              ``m_floor_nonzero`` (controller)
+   Stand-in nodes follow the idle rule of           sideband            Murphi models (``make model``), drain check
+   datasheet section 8.4                                                of the scoreboard (section 2.1)
+   A head asks for an output VC only while its      vc_alloc            Router request, ``a_va_grant_free_head``
+   input VC owns none                                                   (input unit)
+   A VC grant goes only to a speculative request    sw_alloc            vc_alloc proof and the router's request
+   The waiting request is held, in the upper class  age_arbiter         Not checked. A head whose selected port
+   where there are classes, and ages count as the                       changes moves to another arbiter and starts
+   input unit counts them                                               its wait again there
+   ===============================================  ==================  ===============================================
+
+The sideband proof abstracts the routers and NIs. Each node holds one bit per
+epoch set that stands for any number of flits and credits of that set. An NI
+adopts the epoch of its state word while no packet is open, opens a packet
+in its adopted epoch and injects only into the set of its open packet. A bit
+of a set can be set at a node only by such an injection or while some node
+holds that set, because a flit or credit in transit keeps its sender's
+credit counter short. Any bit can clear at any time, which covers ejection.
+The node's idle flag is low while it holds the set, has adopted it or has a
+packet open in it, and is free to be low at any other time. The flag is
+registered once, as in the node, before the sideband node. The sideband nodes
+and the controller are the RTL, with free temperatures and configuration. A
+4×4×2 mesh passed the same proof in a run of five minutes, outside the
+target.
+
+The bound applies to the VC allocator, whose arbiters see the ages of input
+VCs, and to the first stage of the switch allocator. Its second stage sees
+the age of whichever VC the first stage picked at each input, which can jump
+from one cycle to the next, so the age model of the proof does not hold
+there. Not proved here: the waiting bound of the second stage and of the
+switch allocator as a whole, where the choice of one stage holds back the
+other, and the allocators after their redesign, whose proofs must be
+re-pointed and run again.
+
+9.3 Assertions in simulation
+----------------------------
+
+The properties of the proofs run as concurrent SVA in these units. The
+assertions below were added with the proofs. The sum of credits, flits and
+buffered flits spans two nodes, so in simulation each unit checks its own
+share of the five.
+
+.. table:: Assertions added with the proofs
+
+   ===============  ===================================================================
+   Unit             Assertions
+   ===============  ===================================================================
+   Input unit       ``a_arrivals_match_count``, ``a_read_in_order``,
+                    ``a_credit_covers_buffer``
+   Output unit      ``a_credits_cover_in_flight``
+   NI ingress       ``a_adopt_held_in_packet``, ``a_head_stamped_adopted``,
+                    ``a_vc_of_stamp``, ``a_stamp_fixed_in_packet``
+   Controller       ``a_hot_stall_throttles``, ``a_floor_layer_throttles``,
+                    ``a_cold_releases_throttle``, ``a_throttle_only_on_sample``,
+                    ``a_stall_keeps_route``, ``a_flip_only_on_change``,
+                    ``a_hot_sample_moves``
+   Sideband node    ``a_own_flag_equalized``
+   ===============  ===================================================================
+
+10. Coverage
+============
+
+Line and branch coverage of the RTL is measured with Verilator
+(``make coverage``). The target runs every unit testbench and every 2×2×2 run
+of the top-level regression, the node testbench runs included, with
+Verilator's line and assertion coverage. The 2×2×2 runs cover the three
+shipped builds: the default, THERMAL_EN = 0 and NONMINIMAL_EN = 0. The
+coverage files of all runs are merged, an annotated copy of every source is
+written to ``build/coverage/annotated``, and ``dv/coverage/report.py`` reads
+the merged file and prints the per-file figures and the cover points. The
+uncovered lines and branches of every file are written to
+``build/coverage/report/holes.txt``. Toggle coverage is not measured.
+
+The target fails when a run fails or leaves no coverage file, when the merged
+file holds a line that the script cannot read or totals that differ from those
+the coverage tool prints, when a file or the total is below 90 % of lines or
+of branches, when an exclusion matches nothing, or when a cover point is
+missed.
+
+10.1 Lines and branches
+-----------------------
+
+A line is a source line inside an instrumented statement block: the body of an
+always block, function or task, and each arm of an if or case statement. It
+counts as hit when every coverage point spanning it was counted at least once.
+A branch is one outcome of a decision: each arm of an if, else if and else,
+the empty else of an if without one, each case item including the default,
+and each side of a ?: operator. Continuous assignments without ?:, generate
+selections and parameter expressions carry no coverage points. Points are
+merged over instances, parameter sets and builds, so a line or branch counts as
+hit when any instance in any build reaches it.
+
+10.2 Mesh size
+--------------
+
+A 4×4×4 mesh is not measured, because its Verilator build does not finish in
+reasonable time (section 3). The cases that only a larger mesh reaches are run
+by the unit testbenches. The routing function is evaluated at every
+coordinate of 8×8×4, which includes layers 2 and 3 with their rotations of the
+turn model and a packet that rises through an even layer above its source, and
+the sideband testbench builds trees of 3×2×2, 4×4×4 and 8×8×4. Nodes with two
+neighbors in one dimension differ from those of a 2×2×2 mesh only in their
+port connections, which carry no coverage points.
+
+10.3 Results
+------------
+
+The figures below were measured by ``make coverage`` over 14 unit runs and 31
+mesh and node runs, all of which passed. They predate the last changes to
+sw_ctrl.sv, sw_input_unit.sv and sw_ni_ingress.sv, which have not been
+measured yet. The runs err_saturation and node_err_long are left out of the
+coverage runs because they step the error counters through 65,535 errors.
+Under Verilator err_saturation had not ended after nine minutes, and the
+saturation carries no coverage point of its own. The sw_route_unit hole is the default
+arm of the neighbor coordinate case, which the port loop never reaches. That
+unit is being redesigned, so the hole is left open and the unit is measured
+again after the change.
+
+.. table:: Line and branch coverage per file (``make coverage``)
+
+   =================  ===============  ===============  ========
+   File               Lines            Branches         Excluded
+   =================  ===============  ===============  ========
+   sw_age_arbiter.sv  20/20 100.0 %    7/7 100.0 %      0
+   sw_ctrl.sv         49/49 100.0 %    34/34 100.0 %    0
+   sw_input_unit.sv   35/35 100.0 %    58/58 100.0 %    0
+   sw_ni_egress.sv    31/31 100.0 %    41/41 100.0 %    0
+   sw_ni_ingress.sv   86/86 100.0 %    55/55 100.0 %    1
+   sw_ni_throttle.sv  11/11 100.0 %    11/11 100.0 %    0
+   sw_node.sv         9/9 100.0 %      2/2 100.0 %      0
+   sw_output_unit.sv  30/30 100.0 %    17/17 100.0 %    0
+   sw_pkg.sv          13/13 100.0 %    none             9
+   sw_ram_2p.sv       1/1 100.0 %      2/2 100.0 %      0
+   sw_regs.sv         116/116 100.0 %  46/46 100.0 %    0
+   sw_reset_sync.sv   1/1 100.0 %      2/2 100.0 %      0
+   sw_route_fn.sv     85/85 100.0 %    17/17 100.0 %    0
+   sw_route_unit.sv   19/20 95.0 %     14/15 93.3 %     0
+   sw_router.sv       38/38 100.0 %    14/14 100.0 %    0
+   sw_sideband.sv     42/42 100.0 %    30/30 100.0 %    0
+   sw_sw_alloc.sv     39/39 100.0 %    none             0
+   sw_sync.sv         5/5 100.0 %      2/2 100.0 %      0
+   sw_temp_filter.sv  1/1 100.0 %      4/4 100.0 %      0
+   sw_vc_alloc.sv     15/15 100.0 %    none             0
+   sw_xbar.sv         9/9 100.0 %      2/2 100.0 %      0
+   Total              655/656 99.8 %   358/359 99.7 %   10
+   =================  ===============  ===============  ========
+
+The files sw_mesh.sv, sw_ni.sv and sw_reg_pkg.sv carry no coverage points,
+because they hold only instances, plain continuous assignments, types and
+constants.
+
+10.4 Exclusions
+---------------
+
+Points are excluded only where they are assertion-only code, an unreachable
+default, or code that runs only at elaboration. Every exclusion stands in
+``dv/coverage/exclusions.txt`` with its reason, and the target fails when an
+entry matches no point. The exclusions in use are listed below.
+
+.. table:: Exclusions
+
+   ================  ==========================  =============================================================
+   File              Points                      Reason
+   ================  ==========================  =============================================================
+   sw_pkg.sv         ``num_vcs``,                Called only in parameter declarations, so they run at
+                     ``opposite_port``           elaboration and never in simulation
+   sw_ni_ingress.sv  Default of the state case   The state register holds one of three encoded states from
+                                                 reset on, and the fourth code is never assigned
+   sw_ctrl.sv        Cover ``c_held_dropped``    A held change is recorded only as a move away from the state
+                                                 it will meet, so it always differs from that state when due
+   ================  ==========================  =============================================================
+
+The last exclusion is backed by a proof. ``dv/coverage/held_dropped.sby`` binds
+an assertion that a due held change is always applied into sw_ctrl at 8×8×4
+and proves it with abc pdr from reset, with free temperatures and
+configuration and a root strap that keeps its first value. The coverage target
+runs the proof and fails if it does not pass. The same setup finds a trace to
+an applied held change, so the assumptions do not rule it out. The comparison
+of the held change with the state in sw_ctrl is therefore redundant.
+
+10.5 Cover points
+-----------------
+
+The cover points are the ``SW_COVER`` properties of the RTL. There are no
+covergroups. Their results are listed below.
+
+In the measurement, ``c_w1c_meets_event`` was reached only by reg_simultaneous.
+The test w1c_runt_stream (``dv/tests/top_cover.py``) reaches it in about 20
+seconds under Verilator: one node flags a runt in every cycle while RUNT is
+cleared four times, and the test checks that the bit is set during the stream
+and clear after it, and that ERR_RUNT counts all 200 runts. Because the next
+runt sets the bit again, this test cannot tell whether a set wins over a clear
+in the same cycle, and that rule is checked by reg_simultaneous alone. The
+test passed on both simulators and was not part of the measurement above.
+
+.. table:: Cover points (``make coverage``)
+
+   =================  ===============================  ==========
+   File               Cover point                      Result
+   =================  ===============================  ==========
+   sw_ctrl.sv         ``c_held_applied``               Hit
+   sw_ctrl.sv         ``c_held_dropped``               Excluded
+   sw_ctrl.sv         ``c_drain_stall``                Hit
+   sw_ctrl.sv         ``c_throttle_at_floor_layer``    Hit
+   sw_ctrl.sv         ``c_sample_at_confirm``          Hit
+   sw_input_unit.sv   ``c_full``                       Hit
+   sw_input_unit.sv   ``c_push_and_pop``               Hit
+   sw_input_unit.sv   ``c_three_heads``                Hit
+   sw_ni_egress.sv    ``c_switch_vc``                  Hit
+   sw_ni_egress.sv    ``c_refill_on_take``             Hit
+   sw_ni_egress.sv    ``c_buffer_full``                Hit
+   sw_ni_ingress.sv   ``c_runt``                       Hit
+   sw_ni_ingress.sv   ``c_cut``                        Hit
+   sw_ni_ingress.sv   ``c_misrouted``                  Hit
+   sw_ni_ingress.sv   ``c_back_to_back``               Hit
+   sw_ni_ingress.sv   ``c_credit_stall``               Hit
+   sw_ni_throttle.sv  ``c_throttle_stall``             Hit
+   sw_regs.sv         ``c_refused_thresh``             Hit
+   sw_regs.sv         ``c_w1c_meets_event``            Hit
+   =================  ===============================  ==========
+
+10.6 Run time
+-------------
+
+The measurement above ran on a shared machine whose load average stood
+between 10 and 40 on eight cores, with three parallel jobs and the compile of
+every Verilator build limited to one job (the committed makefiles use three).
+It took 54 minutes and 115 CPU-minutes, of which about 13 went to the two
+saturation runs that were stopped. A Verilator build of the default 2×2×2 mesh
+takes about 9 CPU-minutes at -O0, and every unit run builds its own model.
+The longest run, reg_simultaneous, took 18 minutes on its own and sets the
+critical path. The aim of about 12 minutes on eight cores has therefore not
+been shown, and it is not met while that run stays in the coverage set.

@@ -171,14 +171,14 @@ than zero or an assertion message in the simulator log counts as a failure.
    UNIT          all three     route, alloc or sideband, or a list of them
    ONLY          all runs      Names of runs to keep (section 2, runs table)
    SEED          1             Seed of the stimulus and of the simulator
-   SIM           poppy         Simulator: poppy, or verilator
+   SIM           (tools)       ``verilator``, or empty for the simulator of the tool folder
    BUILD_DIR     build/unit    Folder of the runs, one per simulator and run
    KNOWN_ISSUES  empty         Failing cases (run/case) that do not fail the target
    ============  ============  ====================================================================
 
-The Poppy runs use the project's simulator include. The Verilator runs are
-built with assertions on and start from a random state (every flop and
-variable set at random, seeded by SEED). The Poppy runs start from the
+The default runs use the simulator include of the tool folder. The Verilator
+runs are built with assertions on and start from a random state (every flop
+and variable set at random, seeded by SEED). The default runs start from the
 simulator's default state, because the include offers a random start state
 for the mesh only.
 
@@ -207,8 +207,8 @@ The runs are listed below.
 3. Results
 ==========
 
-The results below were measured with SEED = 1 by
-``make -C dv/unit test SIM=poppy`` (28 passed, 0 failed, 2 min 50 s) and
+The results below were measured with SEED = 1 by ``make -C dv/unit test``
+on the default simulator (28 passed, 0 failed, 2 min 50 s) and by
 ``make -C dv/unit test SIM=verilator`` (28 passed, 0 failed, 7 min 49 s).
 Times are wall-clock seconds per run on a machine shared with other jobs, and
 the Verilator times include the C++ build.
@@ -216,7 +216,7 @@ the Verilator times include the C++ build.
 .. table:: Results
 
    ==================  =====  ================  =====================
-   Run                 Cases  Poppy             Verilator
+   Run                 Cases  Default           Verilator
    ==================  =====  ================  =====================
    route_fn_nonmin1    2      pass, 41 s        pass, 51 s
    route_fn_nonmin0    2      pass, 41 s        pass, 54 s
@@ -252,7 +252,7 @@ The tests leave the following unchecked.
 * Round-robin order among equal ages is checked as a bound on waits, not
   cycle by cycle, and root_temp_o is checked by its bounds and not against an
   exact latency per node.
-* The Poppy runs do not start from a random state (section 2).
+* The default runs do not start from a random state (section 2).
 
 Each top holds its unit in reset from time zero until rst_ni is first seen
 low. Without this, a Verilator run from a random state can start with rst_ni
