@@ -1083,7 +1083,14 @@ share of the five.
                     ``a_stall_keeps_route``, ``a_flip_only_on_change``,
                     ``a_hot_sample_moves``
    Sideband node    ``a_own_flag_equalized``
+   VC allocator     ``a_wait_bound``, a head that keeps asking for one output VC sees
+                    at most eight grants of it to other heads
    ===============  ===================================================================
+
+The waiting bound runs in simulation only in the VC allocator, whose
+requesters' ages follow the model of the proof. The output stage of the switch
+allocator sees the age of whichever VC its input picked, which the proof does
+not model, so no bound is asserted there.
 
 10. Coverage
 ============

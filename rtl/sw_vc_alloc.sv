@@ -112,4 +112,31 @@ module sw_vc_alloc
 
   `SW_ASSERT_KNOWN(a_grant_known, grant_o)
 
+`ifndef SYNTHESIS
+  // Waiting bound of the age order: a head that keeps asking for one output
+  // VC sees at most NUM_PORTS + 1 grants of it to other heads.
+  localparam int unsigned WAIT_BOUND = NUM_PORTS + 1;
+  localparam int unsigned WAIT_W = $clog2(WAIT_BOUND + 2);
+
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_wait_out
+    for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+      for (genvar p = 0; p < NUM_PORTS; p++) begin : g_in
+        logic [WAIT_W-1:0] waited_q;
+
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            waited_q <= '0;
+          end else if (!cand[o][v][p] || out_grant[o][v][p]) begin
+            waited_q <= '0;
+          end else if ((|out_grant[o][v]) && (waited_q != '1)) begin
+            waited_q <= waited_q + 1'b1;
+          end
+        end
+
+        `SW_ASSERT(a_wait_bound, int'(waited_q) <= WAIT_BOUND)
+      end
+    end
+  end
+`endif
+
 endmodule
