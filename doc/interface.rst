@@ -509,7 +509,8 @@ The first sample is taken SAMPLE_PERIOD cycles after reset, and later ones
 every SAMPLE_PERIOD cycles while CTRL.ENABLE is set. Every routing change writes
 mode and L_th and flips the epoch in the same cycle. A change counts as
 unconfirmed from its flip until drained is set, and also in the cycle in which a
-held change is applied. A change computed while the previous one is unconfirmed is held. Only
+held change is applied. A sample in that cycle is judged against the state
+that the held change applies. A change computed while the previous one is unconfirmed is held. Only
 the latest held change is kept, and it is applied in the cycle after the drain
 is confirmed, or dropped if it equals the current state. The throttle flag
 changes without a flip. A sample above T_L takes precedence over one below T_S.
