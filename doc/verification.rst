@@ -283,20 +283,19 @@ flip_corners, throttle, vc_park, source_pause and stream were also run with
 
 CI runs ``.ci/run`` on a clean clone with an empty home folder. It installs
 the system packages and the pinned Python packages and then runs ``make -j8
-ci`` on eight cores. One such run took 35 minutes while layout and gate-level
-runs shared the machine for its first 20 minutes, and passed. The stages took
-the times below.
+ci`` on eight cores. On an otherwise idle machine such a run took 31 minutes
+and passed. The stages took the times below.
 
 .. table:: Stages of one CI run, eight cores
 
    =================================  =======
    Stage                              Minutes
    =================================  =======
-   Packages, lint and elaboration     3
-   Formal proofs                      2
-   Planted faults                     7
-   Regression                         10
-   Coverage                           13
+   Packages, lint and elaboration     2
+   Formal proofs                      1
+   Planted faults                     4
+   Regression                         11
+   Coverage                           14
    =================================  =======
 
 
@@ -1173,9 +1172,9 @@ that the other runs miss.
    sw_sw_alloc.sv     39/39 100.0 %    none             0
    sw_sync.sv         5/5 100.0 %      2/2 100.0 %      0
    sw_temp_filter.sv  1/1 100.0 %      4/4 100.0 %      0
-   sw_vc_alloc.sv     15/15 100.0 %    none             0
+   sw_vc_alloc.sv     20/20 100.0 %    4/4 100.0 %      0
    sw_xbar.sv         9/9 100.0 %      2/2 100.0 %      0
-   Total              655/655 100.0 %  358/358 100.0 %  11
+   Total              660/660 100.0 %  362/362 100.0 %  11
    =================  ===============  ===============  ========
 
 The files sw_mesh.sv, sw_ni.sv and sw_reg_pkg.sv carry no coverage points,
@@ -1256,6 +1255,6 @@ test passed on both simulators and was not part of the measurement above.
 -------------
 
 Within the CI run of a clean clone on eight cores, ``make coverage`` took
-about 13 minutes of the 35 (section 3). A Verilator build of the default 2×2×2 mesh
+about 14 minutes of the 31 (section 3). A Verilator build of the default 2×2×2 mesh
 takes about 9 CPU-minutes at -O0, and every unit run builds its own model, so
 the builds set the time rather than the runs.
