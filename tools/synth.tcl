@@ -11,19 +11,8 @@ file mkdir $out_dir
 read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {*}$libs
 
 # Design
-set sources {}
-set includes {}
-foreach line [split [read [open $file_list]] "\n"] {
-  set line [string trim $line]
-  if {$line eq "" || [string match "//*" $line] || [string match "#*" $line]} {
-    continue
-  }
-  if {[string match "+incdir+*" $line]} {
-    lappend includes [string range $line 8 end]
-  } else {
-    lappend sources $line
-  }
-}
+source [file join [file dirname [info script]] file_list.tcl]
+lassign [read_file_list $file_list] sources includes
 set include_args {}
 foreach dir $includes {
   lappend include_args -include $dir
