@@ -111,6 +111,8 @@ synth:
 	@mkdir -p $(BUILD)/synth
 	$(SYNTH_RUN) sw_node $(NODE_FILES) syn/sw_node.sdc $(BUILD)/synth/sw_node $(ASAP7_SS_LIBS) \
 	  > $(BUILD)/synth/sw_node.log 2>&1 || { tail -20 $(BUILD)/synth/sw_node.log; exit 1; }
+	@if grep -E '$(SYNTH_SDC_REFUSED)' $(BUILD)/synth/sw_node.log; then \
+	  echo "synth: a constraint was not applied"; exit 1; fi
 	$(SYNTH_SUMMARY) $(BUILD)/synth/sw_node | tee $(BUILD)/synth/summary.txt
 
 # ----------------------------------------------------------------------------

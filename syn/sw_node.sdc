@@ -31,11 +31,16 @@ set tile_out_max  1050
 set tile_out_min  -40
 
 # Ports are picked by name, inputs ending in _i and outputs in _o. A pattern
-# that matches nothing stops the run, so no port is left untimed by a typo.
+# that matches nothing raises an error, which fails make synth, so no port is
+# left untimed by a typo.
 proc ports_of {patterns} {
-  set ports [get_ports -quiet $patterns]
-  if {[llength $ports] == 0} {
-    error "sw_node.sdc: no port matches $patterns"
+  set ports {}
+  foreach pattern $patterns {
+    set matched [get_ports -quiet $pattern]
+    if {[llength $matched] == 0} {
+      error "sw_node.sdc: no port matches $pattern"
+    }
+    lappend ports {*}$matched
   }
   return $ports
 }
