@@ -1,0 +1,67 @@
+// ============================================================================
+// sw_axi_wr_skid.sv : two-entry skid buffer with registered ready
+// ============================================================================
+
+`include "sw_assert.svh"
+
+module sw_axi_wr_skid #(
+    parameter int unsigned WIDTH = 8
+) (
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic             valid_i,
+    output logic             ready_o,
+    input  logic [WIDTH-1:0] data_i,
+    output logic             valid_o,
+    input  logic             ready_i,
+    output logic [WIDTH-1:0] data_o
+);
+
+  logic             out_valid_q;
+  logic [WIDTH-1:0] out_data_q;
+  logic             spill_valid_q;
+  logic [WIDTH-1:0] spill_data_q;
+  logic             push;
+  logic             pop;
+  logic             out_load;
+
+  // Ready depends on the spill register only, and is low in reset
+  assign ready_o  = rst_ni && !spill_valid_q;
+  assign push     = valid_i && ready_o;
+  assign pop      = out_valid_q && ready_i;
+  assign out_load = pop || !out_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q   <= 1'b0;
+      spill_valid_q <= 1'b0;
+    end else begin
+      if (out_load) begin
+        out_valid_q   <= spill_valid_q || push;
+        spill_valid_q <= 1'b0;
+      end else if (push) begin
+        spill_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_load) begin
+      out_data_q <= spill_valid_q ? spill_data_q : data_i;
+    end
+    if (!out_load && push) begin
+      spill_data_q <= data_i;
+    end
+  end
+
+  assign valid_o = out_valid_q;
+  assign data_o  = out_data_q;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+  `SW_ASSERT_HANDSHAKE(a_in_hold, valid_i, ready_o, data_i)
+  `SW_ASSERT_HANDSHAKE(a_out_hold, valid_o, ready_i, data_o)
+  `SW_ASSERT(a_spill_only_when_full, spill_valid_q |-> out_valid_q)
+
+endmodule
