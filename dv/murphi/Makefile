@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : Murphi models of the epoch flip and drain barrier
+# Makefile : Murphi models of the node and the AXI5 network interface
 # ============================================================================
 
 BUILD      ?= ../../build/murphi
@@ -18,14 +18,25 @@ TIME_LIMIT ?= 300
 
 PASS_RUNS := epoch_barrier.base \
              drain_pipeline.mesh221 \
-             drain_pipeline.mesh411
+             drain_pipeline.mesh411 \
+             axi_order.reads \
+             axi_order.writes \
+             axi_order.mixed \
+             axi_order.few_tags \
+             axi_pipeline.base
 
 FAIL_RUNS := epoch_barrier.drop_not_boundary \
              epoch_barrier.no_output_stage \
              epoch_barrier.no_open_packet \
              epoch_barrier.no_credits \
              epoch_barrier.no_hold \
-             drain_pipeline.no_equalize
+             drain_pipeline.no_equalize \
+             axi_order.chain_by_number \
+             axi_order.no_hazard_wait \
+             axi_order.no_fixed_wait \
+             axi_order.any_order_cut \
+             axi_pipeline.no_hazard_bypass \
+             axi_pipeline.no_done_bypass
 
 SET = -e 's/^\(  $(1) *: *\)[^;]*;/\1$(2);/'
 
@@ -40,15 +51,37 @@ config.no_hold           := $(call SET,HOLD_PENDING_CHANGE,false)
 config.no_equalize       := $(config.mesh221) $(call SET,EQUALIZE,false) \
                             -e 's/^  (bit(partial_q, 0)/  true | (bit(partial_q, 0)/'
 
+config.reads             := $(call SET,USE_WRITES,false)
+config.writes            := $(call SET,USE_READS,false)
+config.mixed             := $(call SET,NUM_IDS,1) $(call SET,NUM_PAGES,1) \
+                            $(call SET,NUM_COMPLETERS,1) $(call SET,NUM_TAGS,2) \
+                            $(call SET,BUDGET,3)
+config.few_tags          := $(config.reads) $(call SET,NUM_TAGS,2) \
+                            $(call SET,NUM_ENTRIES,1)
+config.chain_by_number   := $(config.reads) $(call SET,CHAIN_BY_NUMBER,true)
+config.no_hazard_wait    := $(config.writes) $(call SET,HAZARD_WAIT,false)
+config.no_fixed_wait     := $(config.writes) $(call SET,FIXED_WAIT,false)
+config.any_order_cut     := $(config.few_tags) $(call SET,IN_ORDER_CUT,false)
+config.no_hazard_bypass  := $(call SET,HAZARD_BYPASS,false)
+config.no_done_bypass    := $(call SET,DONE_BYPASS,false)
+
 expect.drop_not_boundary := liveness property "drain confirmed" violated
 expect.no_output_stage   := invariant "drained only when the old set is empty" failed
 expect.no_open_packet    := invariant "drained only when the old set is empty" failed
 expect.no_credits        := invariant "drained only when the old set is empty" failed
 expect.no_hold           := change applied before the drain was confirmed
 expect.no_equalize       := invariant "drained only after the old set is empty" failed
+expect.chain_by_number   := invariant "a waiting record has an earlier record of its ID" failed
+expect.no_hazard_wait    := same-ID device or overlapping access overtook an earlier one
+expect.no_fixed_wait     := FIXED write part overtook the earlier part
+expect.any_order_cut     := deadlock
+expect.no_hazard_bypass  := request may leave before a conflicting one is answered
+expect.no_done_bypass    := invariant "a record waits exactly while an earlier record of its ID lives" failed
 
 deadlock.epoch_barrier  := stuttering
 deadlock.drain_pipeline := stuck
+deadlock.axi_order      := stuck
+deadlock.axi_pipeline   := stuck
 
 model  = $(firstword $(subst ., ,$(1)))
 config = $(lastword $(subst ., ,$(1)))
