@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : unit testbenches of the route unit, allocators and sideband
+# Makefile : unit testbenches of the router units and the AXI5 NI paths
 # =============================================================================
 
 ROOT      := $(abspath ../..)
@@ -56,19 +56,77 @@ RUNS_sideband := \
   sideband_1x1x1:sideband:sw_sideband_tb:test_sideband:MX=1+MY=1+MZ=1 \
   sideband_8x8x4:sideband:sw_sideband_tb:test_sideband:MX=8+MY=8+MZ=4
 
+# AXI5 network interface: read path, write path and completer
+AXI_FILES := \
+  rtl/sw_pkg.sv \
+  rtl/sw_axi_pkg.sv \
+  rtl/sw_ram_2p.sv \
+  dv/models/fakeregfile_128x64.sv \
+  rtl/sw_axi_rf.sv \
+  rtl/sw_axi_order_chain.sv
+
+AXI_RD_FILES := $(AXI_FILES) \
+  rtl/sw_axi_rd_pkg.sv \
+  rtl/sw_axi_rd_table.sv \
+  rtl/sw_axi_rd_req.sv \
+  rtl/sw_axi_rd_ret.sv \
+  rtl/sw_axi_rd_path.sv
+
+AXI_WR_FILES := $(AXI_FILES) \
+  rtl/sw_axi_wr_skid.sv \
+  rtl/sw_axi_wr_req.sv \
+  rtl/sw_axi_wr_stage.sv \
+  rtl/sw_axi_wr_ret.sv \
+  rtl/sw_axi_wr_path.sv
+
+AXI_CPL_FILES := $(AXI_FILES) \
+  rtl/sw_axi_cpl_queue.sv \
+  rtl/sw_axi_cpl_issue.sv \
+  rtl/sw_axi_cpl_resp.sv \
+  rtl/sw_axi_cpl.sv
+
+RUNS_axird := \
+  axi_rd_default:axird:sw_axi_rd_path_tb:test_rd:MX=4+MY=4+MZ=4+RD_RECORDS=16+RD_TAGS=32 \
+  axi_rd_small:axird:sw_axi_rd_path_tb:test_rd:MX=4+MY=4+MZ=4+RD_RECORDS=2+RD_TAGS=2 \
+  axi_rd_unmatched:axird:sw_axi_rd_path_tb:test_rd:MX=4+MY=4+MZ=4+RD_RECORDS=16+RD_TAGS=32
+
+# The throughput case needs the full tag pool, and the unmatched case runs
+# alone with the unmatched-response assertion off
+FILTER_axi_rd_default   := test_rd_(latency|cut|out_of_order|long_bursts|errors|hazard|throughput|reset|chain_reuse|tag_order|hazard_back_to_back|alloc_at_rlast)$$
+FILTER_axi_rd_small     := test_rd_(latency|cut|out_of_order|long_bursts|errors|hazard|reset|chain_reuse|tag_order|hazard_back_to_back|alloc_at_rlast)$$
+FILTER_axi_rd_unmatched := test_rd_unmatched$$
+DEFINES_axi_rd_unmatched := SW_AXI_ALLOW_UNMATCHED
+
+RUNS_axiwr := \
+  axi_wr_default:axiwr:sw_axi_wr_tb:test_wr: \
+  axi_wr_small:axiwr:sw_axi_wr_tb:test_wr:WR_RECORDS=2+WR_TAGS=2 \
+  axi_wr_mid:axiwr:sw_axi_wr_tb:test_wr:WR_RECORDS=4+WR_TAGS=8+MX=3+MY=2+MZ=1+NODE_LSB=24 \
+  axi_wr_drop:axiwr:sw_axi_wr_tb:test_wrdrop:UNMATCHED_TEST=1 \
+  axi_wr_perf:axiwr:sw_axi_wr_tb:test_wrperf:
+
+RUNS_cpl := \
+  cpl_e16:cpl:sw_axi_cpl_tb:test_cpl:CPL_ENTRIES=16 \
+  cpl_e4:cpl:sw_axi_cpl_tb:test_cpl:CPL_ENTRIES=4
+
 MODULE_route    := test_route_unit
 MODULE_alloc    := test_allocators
 MODULE_sideband := test_sideband
 FILES_route     := $(RTL_FILES)
 FILES_alloc     := $(RTL_FILES)
 FILES_sideband  := $(SIDEBAND_FILES)
+MODULE_axird    := sw_axi_rd_test
+MODULE_axiwr    := sw_axi_wr_test
+MODULE_cpl      := sw_axi_cpl_test
+FILES_axird     := $(AXI_RD_FILES)
+FILES_axiwr     := $(AXI_WR_FILES)
+FILES_cpl       := $(AXI_CPL_FILES)
 
 # Test cases that fail against the specification and stay in as known issues,
 # each listed with its reason in the unit test section of the documentation.
 # Entries are run/case.
 KNOWN_ISSUES ?=
 
-UNITS     := $(if $(strip $(UNIT)),$(UNIT),route alloc sideband)
+UNITS     := $(if $(strip $(UNIT)),$(UNIT),route alloc sideband axird axiwr cpl)
 fields     = $(subst :, ,$(1))
 RUNS      := $(foreach u,$(UNITS),$(RUNS_$(u)))
 RUNS      := $(if $(strip $(ONLY)),$(foreach r,$(RUNS),$(if $(filter $(ONLY),$(word 1,$(call fields,$(r)))),$(r))),$(RUNS))
@@ -107,11 +165,12 @@ sim-run: SIM_RANDOM_INIT = 0
 sim-run:
 	@rm -rf $(RUN_DIR) && mkdir -p $(RUN_DIR)
 	@echo "+incdir+$(ROOT)/rtl" > $(SIM_FILELIST)
+	@for d in $(DEFINES_$(RUN)); do echo "+define+$$d" >> $(SIM_FILELIST); done
 	@for f in $(FILES_$(R_UNIT)); do echo "$(ROOT)/$$f" >> $(SIM_FILELIST); done
 	@echo "run $(RUN) on $(SIM)"
 	@start=$$(date +%s); \
 	export COCOTB_TEST_MODULES=$(MODULE_$(R_UNIT)) \
-	  COCOTB_TEST_FILTER='(^|\.)$(R_TESTS)_' \
+	  COCOTB_TEST_FILTER='$(or $(FILTER_$(RUN)),(^|\.)$(R_TESTS)_)' \
 	  COCOTB_TOPLEVEL=$(SIM_TOP) \
 	  COCOTB_RESULTS_FILE=$(RUN_DIR)/results.xml \
 	  COCOTB_RANDOM_SEED=$(SEED) \
