@@ -33,4 +33,16 @@ report_tns -max > $out_dir/tns.rpt
 report_design_area > $out_dir/area.rpt
 report_cell_usage -flat > $out_dir/cells.rpt
 report_results > $out_dir/results.rpt
+
+# Macros, counted apart from the standard cells
+set macro_count 0
+set macro_area  0.0
+foreach cell [get_cells -filter {is_macro == true} *] {
+  incr macro_count
+  set macro_area [expr {$macro_area + [get_property $cell area]}]
+}
+set handle [open $out_dir/macros.rpt w]
+puts $handle "macros $macro_count"
+puts $handle [format "macro area %.3f" $macro_area]
+close $handle
 write_verilog $out_dir/$top.v

@@ -3,7 +3,9 @@
 # synth_summary.py : summary of the synthesis tool's reports
 # ============================================================================
 """Reads results.rpt and timing_paths.rpt of one synthesis run and prints the
-figures and the ten worst paths. Any missing file or figure is an error."""
+figures and the ten worst paths. With --macros N it also reads macros.rpt,
+requires exactly N macros and prints the area without them. Any missing file
+or figure is an error."""
 
 import re
 import sys
@@ -27,8 +29,34 @@ def unit_of(point):
     return ".".join(parts[:-1]) if len(parts) > 1 else "(top)"
 
 
+def macro_figures(folder, expected, area):
+    """Macro count and area from macros.rpt, checked against the expected count."""
+    report = folder / "macros.rpt"
+    if not report.exists():
+        sys.exit(f"synth summary: {report} is missing")
+    text = report.read_text()
+    count = re.search(r"^macros\s+(\d+)", text, re.MULTILINE)
+    macro_area = re.search(r"^macro area\s+([\d.]+)", text, re.MULTILINE)
+    if not count or not macro_area:
+        sys.exit(f"synth summary: no macro count or area in {report}")
+    if int(count.group(1)) != expected:
+        sys.exit(f"synth summary: {count.group(1)} macros, expected {expected}")
+    return {
+        "macros": count.group(1),
+        "macro_area_um2": macro_area.group(1),
+        "area_no_macros_um2": f"{float(area) - float(macro_area.group(1)):.3f}",
+    }
+
+
 def main():
-    folder = Path(sys.argv[1])
+    args = sys.argv[1:]
+    expected_macros = None
+    if len(args) == 3 and args[0] == "--macros":
+        expected_macros = int(args[1])
+        args = args[2:]
+    if len(args) != 1:
+        sys.exit("usage: synth_summary.py [--macros N] FOLDER")
+    folder = Path(args[0])
     results = folder / "results.rpt"
     paths = folder / "timing_paths.rpt"
     for path in (results, paths):
@@ -42,6 +70,8 @@ def main():
         if not match:
             sys.exit(f"synth summary: no '{name}' in {results}")
         figures[name] = match.group(1)
+    if expected_macros is not None:
+        figures.update(macro_figures(folder, expected_macros, figures["area_um2"]))
 
     blocks = re.findall(
         r"^Endpoint (\S+), slack (-?[\d.]+)\nStartpoint (\S+),", paths.read_text(), re.MULTILINE
