@@ -1,5 +1,5 @@
 // ============================================================================
-// sw_input_unit.sv : router input port, VC buffers and state
+// sw_input_unit.sv : router input port, class buffers and VC state
 // ============================================================================
 
 `include "sw_assert.svh"
@@ -43,125 +43,142 @@ module sw_input_unit
   // --------------------------------------------------------------------------
   // Widths and constants
   // --------------------------------------------------------------------------
-  localparam int unsigned PTR_W = $clog2(VC_DEPTH);
+  localparam int unsigned CLASS_VCS = NUM_VCS / NUM_CLASSES;
+  localparam int unsigned NUM_SLOTS = (NUM_VCS == MAX_VCS) ? CLASS_SLOTS : VC_DEPTH;
+  localparam int unsigned ADDR_W = $clog2(NUM_SLOTS);
   localparam int unsigned COUNT_W = $clog2(VC_DEPTH + 1);
-  localparam int unsigned ENTRY_W = HEADER_W + FLIT_DATA_W;
+  localparam int unsigned ATTR_W = $bits(sw_slot_attr_t);
+  localparam int unsigned ENTRY_W = $bits(sw_input_entry_t);
 
-  localparam logic [PTR_W-1:0] LAST_SLOT = PTR_W'(VC_DEPTH - 1);
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
 
   // --------------------------------------------------------------------------
-  // Signals shared across VCs
+  // Buffer events
   // --------------------------------------------------------------------------
-  logic       [NUM_VCS-1:0]              push;
-  logic       [NUM_VCS-1:0]              pop;
-  logic       [NUM_VCS-1:0][  PTR_W-1:0] rd_ptr;
-  logic       [NUM_VCS-1:0][ENTRY_W-1:0] ram_rd_data;
-  logic       [ENTRY_W-1:0]              write_entry;
+  logic            [NUM_VCS-1:0]              push;
+  logic            [NUM_VCS-1:0]              pop;
+  sw_slot_attr_t                              write_attr;
+  sw_input_entry_t                            write_entry;
 
-  logic       [  PTR_W-1:0]              read_addr_d;
-  logic       [  PTR_W-1:0]              read_addr_q;
-  logic                                  read_head_d;
-  logic                                  read_head_q;
-  logic                                  read_tail_d;
-  logic                                  read_tail_q;
-  logic       [ENTRY_W-1:0]              read_entry;
+  // Per VC, from the class buffer of its class
+  logic            [NUM_VCS-1:0][COUNT_W-1:0] buf_count;
+  logic            [NUM_VCS-1:0]              front_valid;
+  sw_slot_attr_t   [NUM_VCS-1:0]              front_attr;
+  logic            [NUM_VCS-1:0][ ADDR_W-1:0] front_slot;
+  logic            [NUM_VCS-1:0]              keep_valid;
+  sw_slot_attr_t   [NUM_VCS-1:0]              keep_attr;
+  logic            [NUM_VCS-1:0]              advance_valid;
+  sw_slot_attr_t   [NUM_VCS-1:0]              advance_attr;
 
-  sw_credit_t                            credit_q;
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      push[v] = flit_i.valid && (flit_i.vc == VC_W'(v));
+      pop[v]  = sa_grant_i && (sa_grant_vc_i == VC_W'(v));
+    end
+  end
 
-  assign write_entry = {flit_i.header, flit_i.data};
+  assign write_attr = '{
+          head: flit_i.head,
+          tail: flit_i.tail,
+          route_mask: flit_i.header.route_mask
+      };
+
+  assign write_entry = '{
+          dst: flit_i.header.dst,
+          src: flit_i.header.src,
+          mode: flit_i.header.mode,
+          lth: flit_i.header.lth,
+          data: flit_i.data
+      };
 
   // --------------------------------------------------------------------------
-  // Per-VC buffer and state
+  // Class buffers
   // --------------------------------------------------------------------------
-  for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+  // VC v belongs to class v % NUM_CLASSES and is entry v / NUM_CLASSES of
+  // that class buffer.
+  logic [     ADDR_W-1:0]              read_slot_q;
+  logic [NUM_CLASSES-1:0][ENTRY_W-1:0] class_rd_data;
 
-    logic          [   PTR_W-1:0] wr_ptr_q;
-    logic          [   PTR_W-1:0] wr_next;
-    logic          [   PTR_W-1:0] rd_ptr_q;
-    logic          [   PTR_W-1:0] rd_next;
-    logic          [ COUNT_W-1:0] count_d;
-    logic          [ COUNT_W-1:0] count_q;
-    logic                         deep;
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
+    logic          [CLASS_VCS-1:0]              class_push;
+    logic          [CLASS_VCS-1:0]              class_pop;
+    logic          [CLASS_VCS-1:0][COUNT_W-1:0] class_count;
+    logic          [CLASS_VCS-1:0]              class_front_valid;
+    sw_slot_attr_t [CLASS_VCS-1:0]              class_front_attr;
+    logic          [CLASS_VCS-1:0][ ADDR_W-1:0] class_front_slot;
+    logic          [CLASS_VCS-1:0]              class_keep_valid;
+    sw_slot_attr_t [CLASS_VCS-1:0]              class_keep_attr;
+    logic          [CLASS_VCS-1:0]              class_advance_valid;
+    sw_slot_attr_t [CLASS_VCS-1:0]              class_advance_attr;
 
-    // Entry attributes beside the RAM, read for the pop candidate
-    logic          [VC_DEPTH-1:0] slot_head_q;
-    logic          [VC_DEPTH-1:0] slot_tail_q;
-    sw_port_mask_t                slot_mask_q   [VC_DEPTH];
+    for (genvar e = 0; e < CLASS_VCS; e++) begin : g_map
+      localparam int unsigned V = e * NUM_CLASSES + c;
 
-    logic                         keep_valid;
-    logic                         keep_head;
-    logic                         keep_tail;
-    sw_port_mask_t                keep_mask;
-    logic                         advance_valid;
-    logic                         advance_head;
-    logic                         advance_tail;
-    sw_port_mask_t                advance_mask;
-
-    logic                         front_valid_d;
-    logic                         front_valid_q;
-    logic                         front_head_d;
-    logic                         front_head_q;
-    logic                         front_tail_d;
-    logic                         front_tail_q;
-    sw_port_mask_t                front_mask_d;
-    sw_port_mask_t                front_mask_q;
-    logic                         empty_q;
-
-    logic                         owns_d;
-    logic                         owns_q;
-    sw_port_e                     out_port_d;
-    sw_port_e                     out_port_q;
-    logic          [   AGE_W-1:0] age_d;
-    logic          [   AGE_W-1:0] age_q;
-    logic                         popped_q;
-
-    // Buffer events
-    assign push[v] = flit_i.valid && (flit_i.vc == VC_W'(v));
-    assign pop[v]  = sa_grant_i && (sa_grant_vc_i == VC_W'(v));
-
-    assign wr_next = (wr_ptr_q == LAST_SLOT) ? '0 : wr_ptr_q + PTR_W'(1'b1);
-    assign rd_next = (rd_ptr_q == LAST_SLOT) ? '0 : rd_ptr_q + PTR_W'(1'b1);
-    assign deep    = (count_q > COUNT_W'(1'b1));
-
-    always_comb begin
-      count_d = count_q;
-      if (push[v] && !pop[v]) begin
-        count_d = count_q + COUNT_W'(1'b1);
-      end else if (pop[v] && !push[v]) begin
-        count_d = count_q - COUNT_W'(1'b1);
-      end
+      assign class_push[e]    = push[V];
+      assign class_pop[e]     = pop[V];
+      assign buf_count[V]     = class_count[e];
+      assign front_valid[V]   = class_front_valid[e];
+      assign front_attr[V]    = class_front_attr[e];
+      assign front_slot[V]    = class_front_slot[e];
+      assign keep_valid[V]    = class_keep_valid[e];
+      assign keep_attr[V]     = class_keep_attr[e];
+      assign advance_valid[V] = class_advance_valid[e];
+      assign advance_attr[V]  = class_advance_attr[e];
     end
 
-    // Next front if nothing leaves
-    assign keep_valid           = front_valid_q || push[v];
-    assign keep_head            = front_valid_q ? front_head_q : flit_i.head;
-    assign keep_tail            = front_valid_q ? front_tail_q : flit_i.tail;
-    assign keep_mask            = front_valid_q ? front_mask_q : flit_i.header.route_mask;
+    sw_class_buf #(
+        .NUM_VCS  (CLASS_VCS),
+        .NUM_SLOTS(NUM_SLOTS),
+        .ATTR_W   (ATTR_W),
+        .DATA_W   (ENTRY_W)
+    ) u_class_buf (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .push_i         (class_push),
+        .push_attr_i    (write_attr),
+        .push_data_i    (write_entry),
+        .pop_i          (class_pop),
+        .count_o        (class_count),
+        .front_valid_o  (class_front_valid),
+        .front_attr_o   (class_front_attr),
+        .front_slot_o   (class_front_slot),
+        .keep_valid_o   (class_keep_valid),
+        .keep_attr_o    (class_keep_attr),
+        .advance_valid_o(class_advance_valid),
+        .advance_attr_o (class_advance_attr),
+        .rd_slot_i      (read_slot_q),
+        .rd_data_o      (class_rd_data[c])
+    );
+  end
 
-    // Next front if the front leaves
-    assign advance_valid        = deep || push[v];
-    assign advance_head         = deep ? slot_head_q[rd_next] : flit_i.head;
-    assign advance_tail         = deep ? slot_tail_q[rd_next] : flit_i.tail;
-    assign advance_mask         = deep ? slot_mask_q[rd_next] : flit_i.header.route_mask;
+  // --------------------------------------------------------------------------
+  // Per-VC state
+  // --------------------------------------------------------------------------
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+    logic                   owns_d;
+    logic                   owns_q;
+    sw_port_e               out_port_d;
+    sw_port_e               out_port_q;
+    logic     [  AGE_W-1:0] age_d;
+    logic     [  AGE_W-1:0] age_q;
+    logic                   popped_q;
+
+    // Fill of the VC, under the name the bandwidth monitor reads
+    logic     [COUNT_W-1:0] count_q;
+
+    assign count_q              = buf_count[v];
 
     // Selection candidates
-    assign cand_keep_valid_o[v] = keep_valid && keep_head;
-    assign cand_keep_mask_o[v]  = keep_mask;
-    assign cand_pop_valid_o[v]  = advance_valid && advance_head;
-    assign cand_pop_mask_o[v]   = advance_mask;
-
-    // The grant steers only this last mux and never reaches the candidates.
-    assign front_valid_d        = pop[v] ? advance_valid : keep_valid;
-    assign front_head_d         = pop[v] ? advance_head : keep_head;
-    assign front_tail_d         = pop[v] ? advance_tail : keep_tail;
-    assign front_mask_d         = pop[v] ? advance_mask : keep_mask;
+    assign cand_keep_valid_o[v] = keep_valid[v] && keep_attr[v].head;
+    assign cand_keep_mask_o[v]  = keep_attr[v].route_mask;
+    assign cand_pop_valid_o[v]  = advance_valid[v] && advance_attr[v].head;
+    assign cand_pop_mask_o[v]   = advance_attr[v].route_mask;
 
     // Output VC ownership
     always_comb begin
       owns_d     = owns_q;
       out_port_d = out_port_q;
-      if (pop[v] && front_tail_q) begin
+      if (pop[v] && front_attr[v].tail) begin
         owns_d = 1'b0;
       end
       if (va_grant_i[v]) begin
@@ -175,183 +192,145 @@ module sw_input_unit
       age_d = age_q;
       if (pop[v]) begin
         age_d = '0;
-      end else if (front_valid_q && (age_q != AGE_MAX)) begin
+      end else if (front_valid[v] && (age_q != AGE_MAX)) begin
         age_d = age_q + AGE_W'(1'b1);
       end
     end
 
-    // State registers
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        wr_ptr_q      <= '0;
-        rd_ptr_q      <= '0;
-        count_q       <= '0;
-        slot_head_q   <= '0;
-        slot_tail_q   <= '0;
-        front_valid_q <= 1'b0;
-        front_head_q  <= 1'b0;
-        front_tail_q  <= 1'b0;
-        front_mask_q  <= '0;
-        empty_q       <= 1'b1;
-        owns_q        <= 1'b0;
-        out_port_q    <= PORT_EAST;
-        age_q         <= '0;
-        popped_q      <= 1'b0;
+        owns_q     <= 1'b0;
+        out_port_q <= PORT_EAST;
+        age_q      <= '0;
+        popped_q   <= 1'b0;
       end else begin
-        if (push[v]) begin
-          wr_ptr_q              <= wr_next;
-          slot_head_q[wr_ptr_q] <= flit_i.head;
-          slot_tail_q[wr_ptr_q] <= flit_i.tail;
-        end
-        if (pop[v]) begin
-          rd_ptr_q <= rd_next;
-        end
-        count_q       <= count_d;
-        front_valid_q <= front_valid_d;
-        front_head_q  <= front_head_d;
-        front_tail_q  <= front_tail_d;
-        front_mask_q  <= front_mask_d;
-        empty_q       <= (count_d == '0);
-        owns_q        <= owns_d;
-        out_port_q    <= out_port_d;
-        age_q         <= age_d;
-        popped_q      <= pop[v];
+        owns_q     <= owns_d;
+        out_port_q <= out_port_d;
+        age_q      <= age_d;
+        popped_q   <= pop[v];
       end
     end
-
-    // Masks are not reset, like the RAM. No slot is read before it is written.
-    always_ff @(posedge clk_i) begin
-      if (push[v]) begin
-        slot_mask_q[wr_ptr_q] <= flit_i.header.route_mask;
-      end
-    end
-
-    // Header and payload storage
-    sw_ram_2p #(
-        .WIDTH(ENTRY_W),
-        .DEPTH(VC_DEPTH)
-    ) u_buffer (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .wr_en_i  (push[v]),
-        .wr_addr_i(wr_ptr_q),
-        .wr_data_i(write_entry),
-        .rd_addr_i(read_addr_q),
-        .rd_data_o(ram_rd_data[v])
-    );
 
     // Outputs
-    assign rd_ptr[v]        = rd_ptr_q;
-    assign vc_valid_o[v]    = front_valid_q;
-    assign vc_head_o[v]     = front_head_q;
-    assign vc_tail_o[v]     = front_tail_q;
+    assign vc_valid_o[v]    = front_valid[v];
+    assign vc_head_o[v]     = front_attr[v].head;
+    assign vc_tail_o[v]     = front_attr[v].tail;
     assign vc_owns_o[v]     = owns_q;
     assign vc_out_port_o[v] = out_port_q;
     assign vc_age_o[v]      = age_q;
-    assign vc_empty_o[v]    = empty_q;
+    assign vc_empty_o[v]    = (count_q == '0);
     assign vc_popped_o[v]   = popped_q;
 
     // ------------------------------------------------------------------------
     // Per-VC assertions
     // ------------------------------------------------------------------------
-    `SW_ASSERT(a_push_not_full, push[v] |-> (int'(count_q) < VC_DEPTH))
-    `SW_ASSERT(a_count_range, int'(count_q) <= VC_DEPTH)
-    `SW_ASSERT(a_front_matches_count, front_valid_q == (count_q != '0))
-    `SW_ASSERT(a_empty_matches_count, empty_q == (count_q == '0))
-    `SW_ASSERT(a_front_matches_slot,
-               front_valid_q |-> (front_head_q == slot_head_q[rd_ptr_q])
-                                 && (front_tail_q == slot_tail_q[rd_ptr_q])
-                                 && (front_mask_q == slot_mask_q[rd_ptr_q]))
-    `SW_ASSERT(a_pop_front_valid, pop[v] |-> front_valid_q)
+    `SW_ASSERT(a_pop_front_valid, pop[v] |-> front_valid[v])
     `SW_ASSERT(a_pop_owned, pop[v] |-> (owns_q || va_grant_i[v]))
-    `SW_ASSERT(a_va_grant_free_head, va_grant_i[v] |-> front_valid_q && front_head_q && !owns_q)
-    `SW_ASSERT(a_va_grant_apart_from_tail, !(va_grant_i[v] && pop[v] && front_tail_q))
-    `SW_ASSERT(a_owns_held_until_tail, owns_q && !(pop[v] && front_tail_q) |=> owns_q)
-    `SW_ASSERT(a_owns_released_by_tail, pop[v] && front_tail_q |=> !owns_q)
-    `SW_ASSERT(a_age_idle, !front_valid_q |-> (age_q == '0))
+    `SW_ASSERT(a_va_grant_free_head,
+               va_grant_i[v] |-> front_valid[v] && front_attr[v].head && !owns_q)
+    `SW_ASSERT(a_va_grant_apart_from_tail, !(va_grant_i[v] && pop[v] && front_attr[v].tail))
+    `SW_ASSERT(a_owns_held_until_tail, owns_q && !(pop[v] && front_attr[v].tail) |=> owns_q)
+    `SW_ASSERT(a_owns_released_by_tail, pop[v] && front_attr[v].tail |=> !owns_q)
+    `SW_ASSERT(a_age_idle, !front_valid[v] |-> (age_q == '0))
 
 `ifndef SYNTHESIS
-    // Shadow slot occupancy and packet framing, for the checks only
-    logic [VC_DEPTH-1:0] busy_q;
-    logic [VC_DEPTH-1:0] busy_set;
-    logic [VC_DEPTH-1:0] busy_clear;
-    logic                in_packet_q;
+    // Packet framing and arrival order of the VC, read back from the buffer
+    typedef struct packed {
+      logic            head;
+      logic            tail;
+      logic            msg_class;
+      logic            epoch;
+      sw_input_entry_t entry;
+    } arrival_t;
 
-    assign busy_set   = push[v] ? (VC_DEPTH'(1) << wr_ptr_q) : '0;
-    assign busy_clear = pop[v] ? (VC_DEPTH'(1) << rd_ptr_q) : '0;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        busy_q      <= '0;
-        in_packet_q <= 1'b0;
-      end else begin
-        busy_q <= (busy_q & ~busy_clear) | busy_set;
-        if (push[v]) begin
-          in_packet_q <= !flit_i.tail;
-        end
-      end
-    end
-
-    // Arrival order of the VC, read back against the buffer
-    typedef logic [ENTRY_W+1:0] arrival_t;
-
-    arrival_t arrival_q [$];
+    logic     in_packet_q;
+    arrival_t arrival_q   [$];
     arrival_t leaving_q;
+    int       heads_held;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
+        in_packet_q <= 1'b0;
         arrival_q.delete();
         leaving_q <= '0;
       end else begin
+        if (push[v]) begin
+          in_packet_q <= !flit_i.tail;
+        end
         if (pop[v] && (arrival_q.size() != 0)) begin
           leaving_q <= arrival_q.pop_front();
         end
         if (push[v]) begin
-          arrival_q.push_back({flit_i.head, flit_i.tail, write_entry});
+          arrival_q.push_back('{head: flit_i.head, tail: flit_i.tail,
+                              msg_class: flit_i.header.msg_class, epoch: flit_i.header.epoch,
+                              entry: write_entry});
         end
       end
     end
 
-    `SW_ASSERT(a_no_overwrite, push[v] |-> !busy_q[wr_ptr_q])
-    `SW_ASSERT(a_busy_matches_count, $countones(busy_q) == int'(count_q))
-    `SW_ASSERT(a_arrivals_match_count, arrival_q.size() == int'(count_q))
+    always_comb begin
+      heads_held = 0;
+      for (int i = 0; i < arrival_q.size(); i++) begin
+        heads_held += int'(arrival_q[i].head);
+      end
+    end
+
+    // The crossbar replaces the route mask of every head, so the read flit
+    // carries none.
     `SW_ASSERT(a_read_in_order,
-               popped_q |-> {rd_flit_o.head, rd_flit_o.tail, rd_flit_o.header, rd_flit_o.data}
-                            == leaving_q)
-    `SW_ASSERT(a_credit_covers_buffer,
-               int'(count_q) + int'(credit_q.valid && (credit_q.vc == VC_W'(v))) <= VC_DEPTH)
+               popped_q |-> {rd_flit_o.head, rd_flit_o.tail, rd_flit_o.header.dst,
+                             rd_flit_o.header.src, rd_flit_o.header.mode, rd_flit_o.header.lth,
+                             rd_flit_o.data}
+                            == {leaving_q.head, leaving_q.tail, leaving_q.entry})
+    `SW_ASSERT(a_read_head_class,
+               popped_q && rd_flit_o.head |-> rd_flit_o.header.msg_class == leaving_q.msg_class
+                                              && rd_flit_o.header.epoch == leaving_q.epoch)
+    `SW_ASSERT(a_arrivals_match_count, arrival_q.size() == int'(count_q))
     `SW_ASSERT(a_write_framing,
                push[v] |-> (flit_i.head == !in_packet_q) && !(flit_i.head && flit_i.tail))
+    `SW_ASSERT(a_credit_covers_buffer,
+               int'(count_q) + int'(credit_o.valid && (credit_o.vc == VC_W'(v))) <= VC_DEPTH)
 
     `SW_COVER(c_full, int'(count_q) == VC_DEPTH)
-    `SW_COVER(c_push_and_pop, push[v] && pop[v])
-    `SW_COVER(c_three_heads, $countones(busy_q & slot_head_q) == 3)
+    `SW_COVER(c_four_heads, heads_held == 4)
 `endif
-
   end
 
   // --------------------------------------------------------------------------
-  // Stage 2: read address and credit
+  // Stage 2: read slot and credit
   // --------------------------------------------------------------------------
+  logic       [     ADDR_W-1:0] read_slot_d;
+  logic       [NUM_CLASSES-1:0] read_class_d;
+  logic       [NUM_CLASSES-1:0] read_class_q;
+  logic                         read_head_d;
+  logic                         read_head_q;
+  logic                         read_tail_d;
+  logic                         read_tail_q;
+  sw_credit_t                   credit_q;
+
   always_comb begin
-    read_addr_d = '0;
-    read_head_d = 1'b0;
-    read_tail_d = 1'b0;
+    read_slot_d  = '0;
+    read_class_d = '0;
+    read_head_d  = 1'b0;
+    read_tail_d  = 1'b0;
     for (int v = 0; v < NUM_VCS; v++) begin
-      read_addr_d |= rd_ptr[v] & {PTR_W{pop[v]}};
-      read_head_d |= vc_head_o[v] && pop[v];
-      read_tail_d |= vc_tail_o[v] && pop[v];
+      read_slot_d |= front_slot[v] & {ADDR_W{pop[v]}};
+      read_class_d[v%NUM_CLASSES] |= pop[v];
+      read_head_d |= front_attr[v].head && pop[v];
+      read_tail_d |= front_attr[v].tail && pop[v];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_addr_q <= '0;
-      read_head_q <= 1'b0;
-      read_tail_q <= 1'b0;
-      credit_q    <= '0;
+      read_slot_q  <= '0;
+      read_class_q <= '0;
+      read_head_q  <= 1'b0;
+      read_tail_q  <= 1'b0;
+      credit_q     <= '0;
     end else begin
-      read_addr_q    <= read_addr_d;
+      read_slot_q    <= read_slot_d;
+      read_class_q   <= read_class_d;
       read_head_q    <= read_head_d;
       read_tail_q    <= read_tail_d;
       credit_q.valid <= sa_grant_i;
@@ -364,34 +343,46 @@ module sw_input_unit
   // --------------------------------------------------------------------------
   // Stage 3: buffer read
   // --------------------------------------------------------------------------
-  // The popped flags are the one-hot VC select of the read.
+  sw_input_entry_t read_entry;
+
   always_comb begin
     read_entry = '0;
-    for (int v = 0; v < NUM_VCS; v++) begin
-      read_entry |= ram_rd_data[v] & {ENTRY_W{vc_popped_o[v]}};
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      read_entry |= class_rd_data[c] & {ENTRY_W{read_class_q[c]}};
     end
   end
 
   // The credit register doubles as the valid and VC of the read.
   always_comb begin
-    rd_flit_o.valid  = credit_q.valid;
-    rd_flit_o.vc     = credit_q.vc;
-    rd_flit_o.head   = read_head_q;
-    rd_flit_o.tail   = read_tail_q;
-    rd_flit_o.header = read_entry[ENTRY_W-1-:HEADER_W];
-    rd_flit_o.data   = read_entry[FLIT_DATA_W-1:0];
+    rd_flit_o                   = '0;
+    rd_flit_o.valid             = credit_q.valid;
+    rd_flit_o.vc                = credit_q.vc;
+    rd_flit_o.head              = read_head_q;
+    rd_flit_o.tail              = read_tail_q;
+    rd_flit_o.header.dst        = read_entry.dst;
+    rd_flit_o.header.src        = read_entry.src;
+    rd_flit_o.header.msg_class  = read_class_q[NUM_CLASSES-1];
+    rd_flit_o.header.mode       = read_entry.mode;
+    rd_flit_o.header.lth        = read_entry.lth;
+    rd_flit_o.header.epoch      = credit_q.vc[VC_W-1];
+    rd_flit_o.header.route_mask = '0;
+    rd_flit_o.data              = read_entry.data;
   end
 
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
-  `SW_ASSERT(a_num_vcs_range, (NUM_VCS >= 1) && (NUM_VCS <= MAX_VCS))
+  `SW_ASSERT(a_num_vcs_range, (NUM_VCS == MAX_VCS) || (NUM_VCS == NUM_CLASSES))
   `SW_ASSERT(a_flit_vc_range, flit_i.valid |-> (int'(flit_i.vc) < NUM_VCS))
+  `SW_ASSERT(a_flit_vc_of_header, flit_i.valid && flit_i.head |-> flit_i.vc == vc_of(
+                                  flit_i.header.epoch, flit_i.header.msg_class))
   `SW_ASSERT(a_grant_vc_range, sa_grant_i |-> (int'(sa_grant_vc_i) < NUM_VCS))
   `SW_ASSERT(a_credit_after_grant, sa_grant_i |=> credit_o.valid)
   `SW_ASSERT(a_credit_vc, sa_grant_i |=> (credit_o.vc == $past(sa_grant_vc_i)))
   `SW_ASSERT(a_credit_only_after_grant, !sa_grant_i |=> !credit_o.valid)
   `SW_ASSERT(a_popped_one_hot, $onehot0(vc_popped_o))
+  `SW_ASSERT(a_read_class_one_hot, $onehot0(read_class_q))
+  `SW_ASSERT(a_read_class_matches, credit_q.valid == (read_class_q != '0))
   `SW_ASSERT_KNOWN(a_flit_valid_known, flit_i.valid)
   `SW_ASSERT_KNOWN(a_grant_known, {sa_grant_i, va_grant_i})
   `SW_ASSERT_KNOWN(a_credit_known, credit_o.valid)

@@ -2,6 +2,8 @@
 rtl/sw_pkg.sv
 rtl/sw_reg_pkg.sv
 rtl/sw_ram_2p.sv
+rtl/sw_class_buf.sv
+rtl/sw_send_rule.sv
 rtl/sw_sync.sv
 rtl/sw_age_arbiter.sv
 rtl/sw_route_fn.sv
@@ -20,6 +22,7 @@ rtl/sw_temp_filter.sv
 rtl/sw_sideband.sv
 rtl/sw_ctrl.sv
 rtl/sw_regs.sv
+rtl/sw_regulation.sv
 rtl/sw_node.sv
 rtl/sw_reset_sync.sv
 rtl/sw_mesh.sv

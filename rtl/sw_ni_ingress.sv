@@ -13,32 +13,32 @@ module sw_ni_ingress
     parameter bit          THERMAL_EN    = THERMAL_EN_DEFAULT,
     parameter bit          NONMINIMAL_EN = NONMINIMAL_EN_DEFAULT
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  sw_coord_t                        node_coord_i,
-    input  logic                             s_axis_tvalid_i,
-    output logic                             s_axis_tready_o,
-    input  logic           [FLIT_DATA_W-1:0] s_axis_tdata_i,
-    input  logic                             s_axis_tlast_i,
-    input  logic           [    COORD_W-1:0] s_axis_tdest_i,
-    input  logic           [            0:0] s_axis_tuser_i,
-    output sw_flit_t                         inj_flit_o,
-    input  sw_credit_t                       inj_credit_i,
-    input  sw_state_word_t                   state_i,
-    input  logic                             start_ok_i,
-    output logic                             charge_o,
-    output logic           [ NUM_EPOCHS-1:0] idle_o,
-    output logic                             epoch_o,
-    output logic                             err_runt_o,
-    output logic                             err_long_o,
-    output logic                             err_dest_o
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  sw_coord_t                                     node_coord_i,
+    input  logic                                          s_axis_tvalid_i,
+    output logic                                          s_axis_tready_o,
+    input  logic           [FLIT_DATA_W-1:0]              s_axis_tdata_i,
+    input  logic                                          s_axis_tlast_i,
+    input  logic           [    COORD_W-1:0]              s_axis_tdest_i,
+    input  logic           [            0:0]              s_axis_tuser_i,
+    output sw_flit_t                                      inj_flit_o,
+    input  sw_credit_t                                    inj_credit_i,
+    input  sw_state_word_t                                state_i,
+    input  logic                                          start_ok_i,
+    output logic                                          charge_o,
+    output logic           [ NUM_EPOCHS-1:0]              idle_o,
+    output logic           [NUM_CLASSES-1:0][SPACE_W-1:0] space_o,
+    output logic                                          epoch_o,
+    output logic                                          err_runt_o,
+    output logic                                          err_long_o,
+    output logic                                          err_dest_o
 );
 
   localparam int unsigned NUM_VCS = num_vcs(THERMAL_EN);
   localparam int unsigned VC_IDX_W = $clog2(NUM_VCS);
   localparam int unsigned BEAT_COUNT_W = $clog2(PKT_MAX_FLITS);
   localparam logic [BEAT_COUNT_W-1:0] LAST_BEFORE_CUT = BEAT_COUNT_W'(PKT_MAX_FLITS - 1);
-  localparam logic [CREDIT_W-1:0] CREDIT_MAX = CREDIT_W'(VC_DEPTH);
   localparam sw_state_word_t RESET_WORD = reset_state_word(MZ);
 
 
@@ -204,12 +204,12 @@ module sw_ni_ingress
   logic                   beat_head_q;
   logic                   beat_tail_q;
   logic [FLIT_DATA_W-1:0] beat_data_q;
-  logic [   CREDIT_W-1:0] credits_q    [NUM_VCS];
   logic                   credit_ok;
   logic                   beat_send;
   logic                   slot_free;
+  logic [    NUM_VCS-1:0] send_ok;
 
-  assign credit_ok = (credits_q[pkt_vc_index] != '0);
+  assign credit_ok = send_ok[pkt_vc_index];
   assign beat_send = beat_valid_q && credit_ok;
   assign slot_free = !beat_valid_q || credit_ok;
 
@@ -315,10 +315,13 @@ module sw_ni_ingress
   end
 
   // --------------------------------------------------------------------------
-  // Credit counters
+  // Outstanding flits and the sending rule
   // --------------------------------------------------------------------------
-  logic [NUM_VCS-1:0] spend;
-  logic [NUM_VCS-1:0] refund;
+  logic [NUM_VCS-1:0][CREDIT_W-1:0] outstanding_q;
+  logic [NUM_VCS-1:0][CREDIT_W-1:0] free_now;
+  logic [NUM_VCS-1:0][CREDIT_W-1:0] free_after;
+  logic [NUM_VCS-1:0]               spend;
+  logic [NUM_VCS-1:0]               refund;
 
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
@@ -329,19 +332,61 @@ module sw_ni_ingress
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int v = 0; v < NUM_VCS; v++) begin
-        credits_q[v] <= CREDIT_MAX;
-      end
+      outstanding_q <= '0;
     end else begin
       for (int v = 0; v < NUM_VCS; v++) begin
         if (spend[v] && !refund[v]) begin
-          credits_q[v] <= credits_q[v] - CREDIT_W'(1);
+          outstanding_q[v] <= outstanding_q[v] + CREDIT_W'(1);
         end else if (refund[v] && !spend[v]) begin
-          credits_q[v] <= credits_q[v] + CREDIT_W'(1);
+          outstanding_q[v] <= outstanding_q[v] - CREDIT_W'(1);
         end
       end
     end
   end
+
+  sw_send_rule #(
+      .NUM_VCS(NUM_VCS)
+  ) u_send_rule (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .outstanding_i(outstanding_q),
+      .spend_i      ('0),
+      .free_o       (free_now),
+      .ok_o         (send_ok)
+  );
+
+  // --------------------------------------------------------------------------
+  // Ingress space per class
+  // --------------------------------------------------------------------------
+  // The held beat leaves in this cycle whenever the port is ready, so it is
+  // counted as sent. A credit arriving now shows from the next cycle.
+  logic [NUM_VCS-1:0] after_ok;
+  logic               space_open;
+
+  sw_send_rule #(
+      .NUM_VCS(NUM_VCS)
+  ) u_space_rule (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .outstanding_i(outstanding_q),
+      .spend_i      (spend),
+      .free_o       (free_after),
+      .ok_o         (after_ok)
+  );
+
+  assign space_open = (state_q == INGRESS_IDLE) && s_axis_tready_o;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      space_o[c] = '0;
+      if (space_open) begin
+        space_o[c] = SPACE_W'(free_after[VC_IDX_W'(vc_of(adopt_epoch, 1'(c)))]);
+      end
+    end
+  end
+
+  logic unused_after_ok;
+  assign unused_after_ok = ^{after_ok, free_now};
 
   // --------------------------------------------------------------------------
   // Idle flags
@@ -354,7 +399,7 @@ module sw_ni_ingress
     for (int s = 0; s < NUM_EPOCHS; s++) begin
       idle_o[s] = (adopt_epoch != 1'(s)) && !(pkt_open && (hdr_q.epoch == 1'(s)));
       for (int v = 0; v < NUM_VCS; v++) begin
-        if ((v >> 1) == s && credits_q[v] != CREDIT_MAX) begin
+        if ((v >> 1) == s && outstanding_q[v] != '0) begin
           idle_o[s] = 1'b0;
         end
       end
@@ -407,9 +452,37 @@ module sw_ni_ingress
   `SW_ASSERT_KNOWN(a_tready_known, s_axis_tready_o)
 
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_credit_check
-    `SW_ASSERT(a_credit_range, credits_q[v] <= CREDIT_MAX)
-    `SW_ASSERT(a_refund_below_max, refund[v] |-> credits_q[v] != CREDIT_MAX)
+    `SW_ASSERT(a_outstanding_range, int'(outstanding_q[v]) <= VC_DEPTH)
+    `SW_ASSERT(a_refund_outstanding, refund[v] |-> outstanding_q[v] != '0)
+    `SW_ASSERT(a_spend_allowed, spend[v] |-> send_ok[v])
   end
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_space_check
+    `SW_ASSERT(a_space_range, int'(space_o[c]) <= VC_DEPTH)
+    `SW_ASSERT(a_space_closed, !space_open |-> space_o[c] == '0)
+    `SW_ASSERT(a_space_in_reset, !rst_ni |-> space_o[c] == '0, clk_i, 1'b1)
+  end
+
+`ifndef SYNTHESIS
+  // A packet that starts within its space never sees TREADY low
+  logic [SPACE_W-1:0] promised_q;
+  logic [SPACE_W-1:0] head_space;
+
+  assign head_space = space_o[s_axis_tuser_i[0]];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      promised_q <= '0;
+    end else if (keep_head) begin
+      promised_q <= (head_space == '0) ? '0 : head_space - SPACE_W'(1);
+    end else if (accept && (promised_q != '0)) begin
+      promised_q <= promised_q - SPACE_W'(1);
+    end
+  end
+
+  `SW_ASSERT(a_space_kept,
+             (state_q == INGRESS_SEND) && (promised_q != '0) && s_axis_tvalid_i |-> s_axis_tready_o)
+`endif
 
 `ifndef SYNTHESIS
   // Flits sent and credits returned, seen only at the ports

@@ -24,10 +24,7 @@ module sw_node
     input  sw_credit_t [NUM_DIRS-1:0] link_credit_i,
 
     // Sideband links
-    // The sideband inputs have no reader when THERMAL_EN is 0.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  sw_sb_link_t [NUM_DIRS-1:0] sb_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output sw_sb_link_t [NUM_DIRS-1:0] sb_o,
 
     // AXI4-Stream ingress
@@ -37,6 +34,10 @@ module sw_node
     input  logic                   s_axis_tlast_i,
     input  logic [    COORD_W-1:0] s_axis_tdest_i,
     input  logic [            0:0] s_axis_tuser_i,
+
+    // Per-class flow control
+    output logic [NUM_CLASSES-1:0][SPACE_W-1:0] s_axis_space_o,
+    input  logic [NUM_CLASSES-1:0]              m_axis_class_ready_i,
 
     // AXI4-Stream egress
     output logic                   m_axis_tvalid_o,
@@ -64,7 +65,6 @@ module sw_node
 );
 
   localparam int unsigned NUM_VCS = num_vcs(THERMAL_EN);
-  localparam sw_state_word_t RESET_WORD = reset_state_word(MZ);
 
   // --------------------------------------------------------------------------
   // Router
@@ -73,10 +73,7 @@ module sw_node
   sw_credit_t [ NUM_PORTS-1:0] router_credit_out;
   sw_flit_t   [ NUM_PORTS-1:0] router_flit_out;
   sw_credit_t [ NUM_PORTS-1:0] router_credit_in;
-  // The idle flags only feed the sideband, which THERMAL_EN = 0 leaves out.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic       [NUM_EPOCHS-1:0] router_idle;
-  /* verilator lint_on UNUSEDSIGNAL */
   sw_flit_t                    inj_flit;
   sw_credit_t                  ej_credit;
 
@@ -106,24 +103,11 @@ module sw_node
   );
 
   // --------------------------------------------------------------------------
-  // Temperature filter
-  // --------------------------------------------------------------------------
-  logic [TEMP_W-1:0] temp;
-
-  sw_temp_filter u_temp_filter (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .temp_code_i(temp_code_i),
-      .temp_o     (temp)
-  );
-
-  // --------------------------------------------------------------------------
   // Network interface
   // --------------------------------------------------------------------------
   sw_state_word_t                  rx_state;
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic           [    TEMP_W-1:0] temp;
   logic           [NUM_EPOCHS-1:0] ni_idle;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                            ni_epoch;
   logic                            throttle_active;
   logic                            err_runt;
@@ -137,116 +121,58 @@ module sw_node
       .THERMAL_EN   (THERMAL_EN),
       .NONMINIMAL_EN(NONMINIMAL_EN)
   ) u_ni (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .node_coord_i     (node_coord_i),
-      .s_axis_tvalid_i  (s_axis_tvalid_i),
-      .s_axis_tready_o  (s_axis_tready_o),
-      .s_axis_tdata_i   (s_axis_tdata_i),
-      .s_axis_tlast_i   (s_axis_tlast_i),
-      .s_axis_tdest_i   (s_axis_tdest_i),
-      .s_axis_tuser_i   (s_axis_tuser_i),
-      .m_axis_tvalid_o  (m_axis_tvalid_o),
-      .m_axis_tready_i  (m_axis_tready_i),
-      .m_axis_tdata_o   (m_axis_tdata_o),
-      .m_axis_tlast_o   (m_axis_tlast_o),
-      .m_axis_tid_o     (m_axis_tid_o),
-      .m_axis_tuser_o   (m_axis_tuser_o),
-      .inj_flit_o       (inj_flit),
-      .inj_credit_i     (router_credit_out[PORT_LOCAL]),
-      .ej_flit_i        (router_flit_out[PORT_LOCAL]),
-      .ej_credit_o      (ej_credit),
-      .state_i          (rx_state),
-      .temp_i           (temp),
-      .idle_o           (ni_idle),
-      .epoch_o          (ni_epoch),
-      .throttle_active_o(throttle_active),
-      .err_runt_o       (err_runt),
-      .err_long_o       (err_long),
-      .err_dest_o       (err_dest)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .node_coord_i        (node_coord_i),
+      .s_axis_tvalid_i     (s_axis_tvalid_i),
+      .s_axis_tready_o     (s_axis_tready_o),
+      .s_axis_tdata_i      (s_axis_tdata_i),
+      .s_axis_tlast_i      (s_axis_tlast_i),
+      .s_axis_tdest_i      (s_axis_tdest_i),
+      .s_axis_tuser_i      (s_axis_tuser_i),
+      .s_axis_space_o      (s_axis_space_o),
+      .m_axis_tvalid_o     (m_axis_tvalid_o),
+      .m_axis_tready_i     (m_axis_tready_i),
+      .m_axis_tdata_o      (m_axis_tdata_o),
+      .m_axis_tlast_o      (m_axis_tlast_o),
+      .m_axis_tid_o        (m_axis_tid_o),
+      .m_axis_tuser_o      (m_axis_tuser_o),
+      .m_axis_class_ready_i(m_axis_class_ready_i),
+      .inj_flit_o          (inj_flit),
+      .inj_credit_i        (router_credit_out[PORT_LOCAL]),
+      .ej_flit_i           (router_flit_out[PORT_LOCAL]),
+      .ej_credit_o         (ej_credit),
+      .state_i             (rx_state),
+      .temp_i              (temp),
+      .idle_o              (ni_idle),
+      .epoch_o             (ni_epoch),
+      .throttle_active_o   (throttle_active),
+      .err_runt_o          (err_runt),
+      .err_long_o          (err_long),
+      .err_dest_o          (err_dest)
   );
 
   // --------------------------------------------------------------------------
-  // Sideband node and regulation controller
+  // Regulation unit
   // --------------------------------------------------------------------------
-  // The testbench reads ctrl_state in every node, and only the controller
-  // reads the configuration.
+  // The testbench reads ctrl_state in every node, and only the root's is
+  // used.
   /* verilator lint_off UNUSEDSIGNAL */
-  sw_state_word_t  ctrl_state;
-  sw_ctrl_cfg_t    ctrl_cfg;
+  sw_state_word_t ctrl_state;
   /* verilator lint_on UNUSEDSIGNAL */
-  sw_ctrl_status_t ctrl_status;
-  logic            drain_stall;
 
-  if (THERMAL_EN) begin : g_thermal
-    logic [NUM_EPOCHS-1:0] idle_q;
-    logic [NUM_EPOCHS-1:0] root_idle;
-    logic [    TEMP_W-1:0] root_temp;
-    logic                  is_root;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        idle_q <= '0;
-      end else begin
-        idle_q <= router_idle & ni_idle;
-      end
-    end
-
-    assign is_root = node_coord_i == '0;
-
-    sw_sideband #(
-        .MX(MX),
-        .MY(MY),
-        .MZ(MZ)
-    ) u_sideband (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .node_coord_i(node_coord_i),
-        .sb_i        (sb_i),
-        .sb_o        (sb_o),
-        .idle_i      (idle_q),
-        .temp_i      (temp),
-        .ctrl_state_i(ctrl_state),
-        .state_o     (rx_state),
-        .root_idle_o (root_idle),
-        .root_temp_o (root_temp)
-    );
-
-    sw_ctrl #(
-        .MX(MX),
-        .MY(MY),
-        .MZ(MZ)
-    ) u_ctrl (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .is_root_i    (is_root),
-        .cfg_i        (ctrl_cfg),
-        .root_idle_i  (root_idle),
-        .root_temp_i  (root_temp),
-        .state_o      (ctrl_state),
-        .status_o     (ctrl_status),
-        .drain_stall_o(drain_stall)
-    );
-  end else begin : g_no_thermal
-    assign sb_o        = '0;
-    assign rx_state    = RESET_WORD;
-    assign ctrl_state  = RESET_WORD;
-    assign ctrl_status = '0;
-    assign drain_stall = 1'b0;
-  end
-
-  // --------------------------------------------------------------------------
-  // Register block
-  // --------------------------------------------------------------------------
-  sw_regs #(
+  sw_regulation #(
       .MX           (MX),
       .MY           (MY),
       .MZ           (MZ),
       .THERMAL_EN   (THERMAL_EN),
       .NONMINIMAL_EN(NONMINIMAL_EN)
-  ) u_regs (
+  ) u_regulation (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
+      .node_coord_i        (node_coord_i),
+      .sb_i                (sb_i),
+      .sb_o                (sb_o),
       .psel_i              (psel_i),
       .penable_i           (penable_i),
       .pwrite_i            (pwrite_i),
@@ -257,18 +183,18 @@ module sw_node
       .prdata_o            (prdata_o),
       .pready_o            (pready_o),
       .pslverr_o           (pslverr_o),
-      .node_coord_i        (node_coord_i),
-      .state_i             (rx_state),
+      .temp_code_i         (temp_code_i),
+      .irq_o               (irq_o),
+      .router_idle_i       (router_idle),
+      .ni_idle_i           (ni_idle),
       .ni_epoch_i          (ni_epoch),
       .ni_throttle_active_i(throttle_active),
-      .temp_i              (temp),
       .ni_err_runt_i       (err_runt),
       .ni_err_long_i       (err_long),
       .ni_err_dest_i       (err_dest),
-      .cfg_o               (ctrl_cfg),
-      .ctrl_status_i       (ctrl_status),
-      .ctrl_drain_stall_i  (drain_stall),
-      .irq_o               (irq_o)
+      .state_o             (rx_state),
+      .temp_o              (temp),
+      .ctrl_state_o        (ctrl_state)
   );
 
   // --------------------------------------------------------------------------
@@ -277,5 +203,18 @@ module sw_node
   `SW_ASSERT(a_coord_in_mesh,
              int'(node_coord_i.x) < MX && int'(node_coord_i.y) < MY && int'(node_coord_i.z) < MZ)
   `SW_ASSERT(a_coord_static, $stable(node_coord_i))
+
+`ifndef SYNTHESIS
+  // Each class buffer of the local link holds no more flits of a VC than its
+  // sender has outstanding
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_local_check
+    `SW_ASSERT(a_local_input_within_outstanding,
+               u_router.g_input[PORT_LOCAL].u_input_unit.g_vc[v].count_q
+               <= u_ni.u_ingress.outstanding_q[v])
+    `SW_ASSERT(
+        a_egress_within_outstanding,
+        u_ni.u_egress.count[v] <= u_router.g_output[PORT_LOCAL].u_output_unit.outstanding_q[v])
+  end
+`endif
 
 endmodule

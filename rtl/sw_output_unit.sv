@@ -25,47 +25,60 @@ module sw_output_unit
     output sw_flit_t                                  flit_o,
     output logic          [NUM_VCS-1:0]               free_o,
     output logic          [NUM_VCS-1:0]               credit_ok_o,
-    output logic          [NUM_VCS-1:0]               credit_full_o,
-    output logic          [NUM_VCS-1:0][CREDIT_W-1:0] credits_o
+    output logic          [NUM_VCS-1:0]               vc_idle_o,
+    output logic          [NUM_VCS-1:0][CREDIT_W-1:0] free_count_o
 );
 
-  localparam logic [CREDIT_W-1:0] CREDIT_MAX = CREDIT_W'(VC_DEPTH);
-
   // --------------------------------------------------------------------------
-  // Credit counters
+  // Outstanding flits and the sending rule
   // --------------------------------------------------------------------------
-  logic [NUM_VCS-1:0][CREDIT_W-1:0] credits_d;
-  logic [NUM_VCS-1:0][CREDIT_W-1:0] credits_q;
+  // The rule is applied to the next counts, so the free counts and send
+  // permissions that stage 2 and selection read are registers. Returned
+  // credits are taken off first, and the late switch grant only selects
+  // among outcomes the rule has prepared.
+  logic [NUM_VCS-1:0][CREDIT_W-1:0] outstanding_d;
+  logic [NUM_VCS-1:0][CREDIT_W-1:0] outstanding_q;
+  logic [NUM_VCS-1:0][CREDIT_W-1:0] returned;
+  logic [NUM_VCS-1:0][CREDIT_W-1:0] free_count_d;
+  logic [NUM_VCS-1:0][CREDIT_W-1:0] free_count_q;
+  logic [NUM_VCS-1:0]               credit_ok_d;
   logic [NUM_VCS-1:0]               credit_ok_q;
-  logic [NUM_VCS-1:0]               credit_full_q;
+  logic [NUM_VCS-1:0]               vc_idle_q;
   logic [NUM_VCS-1:0]               spend;
   logic [NUM_VCS-1:0]               refund;
 
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
-      spend[v]     = sa_grant_i && (sa_vc_i == VC_W'(v));
-      refund[v]    = credit_i.valid && (credit_i.vc == VC_W'(v));
-      credits_d[v] = credits_q[v];
-      case ({
-        spend[v], refund[v]
-      })
-        2'b10:   credits_d[v] = credits_q[v] - CREDIT_W'(1);
-        2'b01:   credits_d[v] = credits_q[v] + CREDIT_W'(1);
-        default: credits_d[v] = credits_q[v];
-      endcase
+      spend[v]         = sa_grant_i && (sa_vc_i == VC_W'(v));
+      refund[v]        = credit_i.valid && (credit_i.vc == VC_W'(v));
+      returned[v]      = outstanding_q[v] - CREDIT_W'(refund[v]);
+      outstanding_d[v] = returned[v] + CREDIT_W'(spend[v]);
     end
   end
 
+  sw_send_rule #(
+      .NUM_VCS(NUM_VCS)
+  ) u_send_rule (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .outstanding_i(returned),
+      .spend_i      (spend),
+      .free_o       (free_count_d),
+      .ok_o         (credit_ok_d)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      credits_q     <= {NUM_VCS{CREDIT_MAX}};
+      outstanding_q <= '0;
+      free_count_q  <= {NUM_VCS{CREDIT_W'(VC_DEPTH)}};
       credit_ok_q   <= '1;
-      credit_full_q <= '1;
+      vc_idle_q     <= '1;
     end else begin
-      credits_q <= credits_d;
+      outstanding_q <= outstanding_d;
+      free_count_q  <= free_count_d;
+      credit_ok_q   <= credit_ok_d;
       for (int v = 0; v < NUM_VCS; v++) begin
-        credit_ok_q[v]   <= credits_d[v] != '0;
-        credit_full_q[v] <= credits_d[v] == CREDIT_MAX;
+        vc_idle_q[v] <= (outstanding_d[v] == '0);
       end
     end
   end
@@ -162,27 +175,26 @@ module sw_output_unit
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
-  assign xb_sel_o      = xb_sel_q;
-  assign free_o        = ~owned_q;
-  assign credit_ok_o   = credit_ok_q;
-  assign credit_full_o = credit_full_q;
-  assign credits_o     = credits_q;
+  assign xb_sel_o     = xb_sel_q;
+  assign free_o       = ~owned_q;
+  assign credit_ok_o  = credit_ok_q;
+  assign vc_idle_o    = vc_idle_q;
+  assign free_count_o = free_count_q;
 
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_check
-    `SW_ASSERT(a_credit_range, credits_q[v] <= CREDIT_MAX)
-    `SW_ASSERT(a_spend_with_credit, spend[v] |-> credits_q[v] != '0)
-    `SW_ASSERT(a_refund_below_max, refund[v] && !spend[v] |-> credits_q[v] != CREDIT_MAX)
-    `SW_ASSERT(a_credit_ok_match, credit_ok_q[v] == (credits_q[v] != '0))
-    `SW_ASSERT(a_credit_full_match, credit_full_q[v] == (credits_q[v] == CREDIT_MAX))
+    `SW_ASSERT(a_outstanding_depth, int'(outstanding_q[v]) <= VC_DEPTH)
+    `SW_ASSERT(a_spend_allowed, spend[v] |-> credit_ok_q[v])
+    `SW_ASSERT(a_refund_outstanding, refund[v] && !spend[v] |-> outstanding_q[v] != '0)
+    `SW_ASSERT(a_idle_match, vc_idle_q[v] == (outstanding_q[v] == '0))
     `SW_ASSERT(a_grant_free_vc, va_grant_i[v] |-> !owned_q[v])
     `SW_ASSERT(a_spend_owned_vc, spend[v] |-> owned_q[v] || va_grant_i[v])
     `SW_ASSERT(a_release_owned_vc, release_vc[v] |-> owned_q[v])
-    `SW_ASSERT(a_credits_cover_in_flight,
-               int'(credits_q[v]) + int'(xb_valid_q && (xb_vc_q == VC_W'(v)))
-               + int'(link_valid_q && (link_vc_q == VC_W'(v))) <= VC_DEPTH)
+    `SW_ASSERT(a_outstanding_covers_in_flight,
+               int'(outstanding_q[v]) >= int'(xb_valid_q && (xb_vc_q == VC_W'(v)))
+               + int'(link_valid_q && (link_vc_q == VC_W'(v))))
   end
 
   `SW_ASSERT(a_vc_in_range, sa_grant_i |-> int'(sa_vc_i) < NUM_VCS)

@@ -49,9 +49,23 @@ package sw_pkg;
   localparam int unsigned NUM_EPOCHS = 2;
   localparam int unsigned MAX_VCS = NUM_CLASSES * NUM_EPOCHS;
   localparam int unsigned VC_W = 2;
-  localparam int unsigned VC_DEPTH = 5;
-  localparam int unsigned CREDIT_W = 3;
   localparam int unsigned AGE_W = 4;
+
+  // --------------------------------------------------------------------------
+  // Class buffers and the sending rule
+  // --------------------------------------------------------------------------
+  // Ten slots per class are shared by its two epoch VCs. Each VC is
+  // guaranteed VC_MIN_SLOTS and holds at most VC_DEPTH. Without the epoch
+  // sets a class buffer has VC_DEPTH slots for its one VC.
+  localparam int unsigned CLASS_SLOTS = 10;
+  localparam int unsigned VC_DEPTH = 8;
+  localparam int unsigned VC_MIN_SLOTS = 2;
+
+  // Outstanding flits and free counts, 0 to VC_DEPTH
+  localparam int unsigned CREDIT_W = 4;
+
+  // Ingress space per class at the local port
+  localparam int unsigned SPACE_W = 4;
 
   typedef enum logic [VC_W-1:0] {
     VC_E0_C0 = 2'd0,
@@ -183,12 +197,27 @@ package sw_pkg;
     INGRESS_DROP = 2'd2
   } sw_ingress_state_e;
 
-  // Egress buffer entry; source and class are meaningful on heads only
+  // Flit attributes kept beside a class buffer slot for the front logic
   typedef struct packed {
-    logic                   head;
-    logic                   tail;
+    logic          head;
+    logic          tail;
+    sw_port_mask_t route_mask;
+  } sw_slot_attr_t;
+
+  // Input unit slot: the header and the payload. The route mask is kept
+  // beside the slot and replaced by the crossbar, and class and epoch are
+  // those of the VC.
+  typedef struct packed {
+    sw_coord_t              dst;
     sw_coord_t              src;
-    logic                   msg_class;
+    sw_mode_e               mode;
+    logic [LTH_W-1:0]       lth;
+    logic [FLIT_DATA_W-1:0] data;
+  } sw_input_entry_t;
+
+  // Egress slot: the source for TID, read on heads only, and the payload
+  typedef struct packed {
+    sw_coord_t              src;
     logic [FLIT_DATA_W-1:0] data;
   } sw_egress_entry_t;
 
@@ -203,6 +232,10 @@ package sw_pkg;
   // --------------------------------------------------------------------------
   function automatic int unsigned num_vcs(bit thermal_en);
     return thermal_en ? MAX_VCS : NUM_CLASSES;
+  endfunction
+
+  function automatic int unsigned class_slots(bit thermal_en);
+    return thermal_en ? CLASS_SLOTS : VC_DEPTH;
   endfunction
 
   function automatic logic [VC_W-1:0] vc_of(logic epoch, logic msg_class);

@@ -62,7 +62,7 @@ module sw_router
   // --------------------------------------------------------------------------
   logic          [NUM_PORTS-1:0][NUM_VCS-1:0]               out_free;
   logic          [NUM_PORTS-1:0][NUM_VCS-1:0]               out_credit_ok;
-  logic          [NUM_PORTS-1:0][NUM_VCS-1:0]               out_credit_full;
+  logic          [NUM_PORTS-1:0][NUM_VCS-1:0]               out_vc_idle;
   logic          [NUM_PORTS-1:0][NUM_VCS-1:0][CREDIT_W-1:0] out_credits;
   sw_port_mask_t [NUM_PORTS-1:0]                            xb_sel;
   sw_header_t    [NUM_PORTS-1:0]                            xb_header;
@@ -261,8 +261,8 @@ module sw_router
         .flit_o        (flit_o[o]),
         .free_o        (out_free[o]),
         .credit_ok_o   (out_credit_ok[o]),
-        .credit_full_o (out_credit_full[o]),
-        .credits_o     (out_credits[o])
+        .vc_idle_o     (out_vc_idle[o]),
+        .free_count_o  (out_credits[o])
     );
   end
 
@@ -286,7 +286,7 @@ module sw_router
     idle_o = '1;
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        if (!vc_empty[p][v] || !out_credit_full[p][v]) begin
+        if (!vc_empty[p][v] || !out_vc_idle[p][v]) begin
           idle_o[v/NUM_CLASSES] = 1'b0;
         end
       end

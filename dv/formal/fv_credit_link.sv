@@ -7,23 +7,25 @@ module fv_credit_link
 #(
     parameter int unsigned NUM_VCS = MAX_VCS
 ) (
-    input logic                         clk_i,
+    input logic                        clk_i,
     // Upstream router: allocators and crossbar
-    input logic          [NUM_VCS-1:0]  up_va_grant_i,
-    input logic                         up_sa_grant_i,
-    input sw_port_mask_t                up_sa_in_onehot_i,
-    input logic          [   VC_W-1:0]  up_sa_vc_i,
-    input logic                         up_sa_tail_i,
-    input sw_flit_t                     up_xb_flit_i,
+    input logic          [NUM_VCS-1:0] up_va_grant_i,
+    input logic                        up_sa_grant_i,
+    input sw_port_mask_t               up_sa_in_onehot_i,
+    input logic          [   VC_W-1:0] up_sa_vc_i,
+    input logic                        up_sa_tail_i,
+    input sw_flit_t                    up_xb_flit_i,
     // Downstream router: allocators
-    input logic          [NUM_VCS-1:0]  down_va_grant_i,
-    input sw_port_e      [NUM_VCS-1:0]  down_va_port_i,
-    input logic                         down_sa_grant_i,
-    input logic          [   VC_W-1:0]  down_sa_grant_vc_i
+    input logic          [NUM_VCS-1:0] down_va_grant_i,
+    input sw_port_e      [NUM_VCS-1:0] down_va_port_i,
+    input logic                        down_sa_grant_i,
+    input logic          [   VC_W-1:0] down_sa_grant_vc_i
 );
 
+  localparam int unsigned CLASS_VCS = NUM_VCS / NUM_CLASSES;
+  localparam int unsigned NUM_SLOTS = (NUM_VCS == MAX_VCS) ? CLASS_SLOTS : VC_DEPTH;
   localparam int unsigned COUNT_W = $clog2(VC_DEPTH + 1);
-  localparam logic [CREDIT_W-1:0] CREDIT_MAX = CREDIT_W'(VC_DEPTH);
+  localparam int unsigned SUM_W = CREDIT_W + 2;
 
   // --------------------------------------------------------------------------
   // Reset in the first cycle
@@ -37,13 +39,13 @@ module fv_credit_link
   // --------------------------------------------------------------------------
   // Output unit, link and input unit
   // --------------------------------------------------------------------------
-  sw_flit_t                                link_flit;
-  sw_credit_t                              link_credit;
-  sw_port_mask_t                           up_xb_sel;
-  logic          [NUM_VCS-1:0]             up_free;
-  logic          [NUM_VCS-1:0]             up_credit_ok;
-  logic          [NUM_VCS-1:0]             up_credit_full;
-  logic          [NUM_VCS-1:0][CREDIT_W-1:0] up_credits;
+  sw_flit_t                                  link_flit;
+  sw_credit_t                                link_credit;
+  sw_port_mask_t                             up_xb_sel;
+  logic          [NUM_VCS-1:0]               up_free;
+  logic          [NUM_VCS-1:0]               up_credit_ok;
+  logic          [NUM_VCS-1:0]               up_vc_idle;
+  logic          [NUM_VCS-1:0][CREDIT_W-1:0] up_free_count;
 
   sw_output_unit #(
       .NUM_VCS(NUM_VCS)
@@ -61,8 +63,8 @@ module fv_credit_link
       .flit_o        (link_flit),
       .free_o        (up_free),
       .credit_ok_o   (up_credit_ok),
-      .credit_full_o (up_credit_full),
-      .credits_o     (up_credits)
+      .vc_idle_o     (up_vc_idle),
+      .free_count_o  (up_free_count)
   );
 
   logic          [NUM_VCS-1:0]            down_valid;
@@ -184,35 +186,66 @@ module fv_credit_link
   // --------------------------------------------------------------------------
   // Properties
   // --------------------------------------------------------------------------
-  // Credits plus flits crossing, on the link and buffered, plus the credit on
-  // its way back, make up the buffer depth of every VC.
-  logic [NUM_VCS-1:0][CREDIT_W+1:0] total;
+  // Flits crossing, on the link and buffered, plus the credit on its way
+  // back, make up the outstanding count of every VC. The counts keep to the
+  // sending rule, and the registered permission and free count follow it.
+  logic [NUM_VCS-1:0][SUM_W-1:0] total;
+  logic [NUM_VCS-1:0][SUM_W-1:0] claimed;
+  logic [NUM_VCS-1:0][SUM_W-1:0] allowed;
 
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
-      total[v] = (CREDIT_W + 2)'(up_credits[v]) + (CREDIT_W + 2)'(crossing[v])
-               + (CREDIT_W + 2)'(write[v]) + (CREDIT_W + 2)'(buffered_q[v])
-               + (CREDIT_W + 2)'(link_credit.valid && (link_credit.vc == VC_W'(v)));
+      total[v] = SUM_W'(crossing[v]) + SUM_W'(write[v]) + SUM_W'(buffered_q[v])
+               + SUM_W'(link_credit.valid && (link_credit.vc == VC_W'(v)));
+      claimed[v] = SUM_W'(u_out.outstanding_q[v]);
+      if (NUM_VCS == MAX_VCS) begin
+        if (u_out.outstanding_q[v^NUM_CLASSES] > CREDIT_W'(VC_MIN_SLOTS)) begin
+          claimed[v] += SUM_W'(u_out.outstanding_q[v^NUM_CLASSES]);
+        end else begin
+          claimed[v] += SUM_W'(VC_MIN_SLOTS);
+        end
+      end
+      allowed[v] = (claimed[v] < SUM_W'(NUM_SLOTS)) ? SUM_W'(NUM_SLOTS) - claimed[v] : '0;
     end
   end
 
   always_comb begin
     if (rst_ni) begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        assert (up_credits[v] <= CREDIT_MAX);
-        assert (int'(total[v]) == VC_DEPTH);
-        assert (up_credit_ok[v] == (up_credits[v] != '0));
-        assert (up_credit_full[v] == (up_credits[v] == CREDIT_MAX));
+        assert (int'(u_out.outstanding_q[v]) <= VC_DEPTH);
+        assert (SUM_W'(u_out.outstanding_q[v]) == total[v]);
+        assert (int'(claimed[v]) <= NUM_SLOTS);
+        assert (up_credit_ok[v] == (allowed[v] != '0));
+        assert (SUM_W'(up_free_count[v]) == allowed[v]);
+        assert (up_vc_idle[v] == (u_out.outstanding_q[v] == '0));
         assert (!write[v] || (int'(buffered_q[v]) < VC_DEPTH));
         assert (down_valid[v] == (buffered_q[v] != '0));
       end
     end
   end
 
-  for (genvar v = 0; v < NUM_VCS; v++) begin : g_count
+  // Occupancy of each class buffer within its slots
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
+    logic [SUM_W-1:0] held;
+
+    always_comb begin
+      held = '0;
+      for (int e = 0; e < CLASS_VCS; e++) begin
+        held += SUM_W'(buffered_q[e*NUM_CLASSES+c]);
+      end
+    end
+
     always_comb begin
       if (rst_ni) begin
-        assert (u_in.g_vc[v].count_q == buffered_q[v]);
+        assert (int'(held) <= NUM_SLOTS);
+      end
+    end
+
+    for (genvar e = 0; e < CLASS_VCS; e++) begin : g_count
+      always_comb begin
+        if (rst_ni) begin
+          assert (u_in.g_class[c].u_class_buf.g_vc[e].count_q == buffered_q[e*NUM_CLASSES+c]);
+        end
       end
     end
   end

@@ -21,33 +21,38 @@ module sw_mesh_tb
   // --------------------------------------------------------------------------
   // Mesh ports
   // --------------------------------------------------------------------------
-  logic [NUM_NODES-1:0]                  mesh_s_axis_tvalid;
-  logic [NUM_NODES-1:0]                  mesh_s_axis_tready;
-  logic [NUM_NODES-1:0][FLIT_DATA_W-1:0] mesh_s_axis_tdata;
-  logic [NUM_NODES-1:0]                  mesh_s_axis_tlast;
-  logic [NUM_NODES-1:0][    COORD_W-1:0] mesh_s_axis_tdest;
-  logic [NUM_NODES-1:0][            0:0] mesh_s_axis_tuser;
+  logic [NUM_NODES-1:0]                               mesh_s_axis_tvalid;
+  logic [NUM_NODES-1:0]                               mesh_s_axis_tready;
+  logic [NUM_NODES-1:0][FLIT_DATA_W-1:0]              mesh_s_axis_tdata;
+  logic [NUM_NODES-1:0]                               mesh_s_axis_tlast;
+  logic [NUM_NODES-1:0][    COORD_W-1:0]              mesh_s_axis_tdest;
+  logic [NUM_NODES-1:0][            0:0]              mesh_s_axis_tuser;
 
-  logic [NUM_NODES-1:0]                  mesh_m_axis_tvalid;
-  logic [NUM_NODES-1:0]                  mesh_m_axis_tready;
-  logic [NUM_NODES-1:0][FLIT_DATA_W-1:0] mesh_m_axis_tdata;
-  logic [NUM_NODES-1:0]                  mesh_m_axis_tlast;
-  logic [NUM_NODES-1:0][    COORD_W-1:0] mesh_m_axis_tid;
-  logic [NUM_NODES-1:0][            0:0] mesh_m_axis_tuser;
+  logic [NUM_NODES-1:0]                               mesh_m_axis_tvalid;
+  logic [NUM_NODES-1:0]                               mesh_m_axis_tready;
+  logic [NUM_NODES-1:0][FLIT_DATA_W-1:0]              mesh_m_axis_tdata;
+  logic [NUM_NODES-1:0]                               mesh_m_axis_tlast;
+  logic [NUM_NODES-1:0][    COORD_W-1:0]              mesh_m_axis_tid;
+  logic [NUM_NODES-1:0][            0:0]              mesh_m_axis_tuser;
 
-  logic [NUM_NODES-1:0]                  mesh_psel;
-  logic [NUM_NODES-1:0]                  mesh_penable;
-  logic [NUM_NODES-1:0]                  mesh_pwrite;
-  logic [NUM_NODES-1:0][ APB_ADDR_W-1:0] mesh_paddr;
-  logic [NUM_NODES-1:0][ APB_DATA_W-1:0] mesh_pwdata;
-  logic [NUM_NODES-1:0][            3:0] mesh_pstrb;
-  logic [NUM_NODES-1:0][            2:0] mesh_pprot;
-  logic [NUM_NODES-1:0][ APB_DATA_W-1:0] mesh_prdata;
-  logic [NUM_NODES-1:0]                  mesh_pready;
-  logic [NUM_NODES-1:0]                  mesh_pslverr;
+  // Class ready starts high for every class, which is the release 1.0
+  // behavior, and tests that use it drive it from then on.
+  logic [NUM_NODES-1:0][NUM_CLASSES-1:0][SPACE_W-1:0] mesh_s_axis_space;
+  logic [NUM_NODES-1:0][NUM_CLASSES-1:0]              mesh_m_axis_class_ready = '1;
 
-  logic [NUM_NODES-1:0][     TEMP_W-1:0] mesh_temp_code;
-  logic [NUM_NODES-1:0]                  mesh_irq;
+  logic [NUM_NODES-1:0]                               mesh_psel;
+  logic [NUM_NODES-1:0]                               mesh_penable;
+  logic [NUM_NODES-1:0]                               mesh_pwrite;
+  logic [NUM_NODES-1:0][ APB_ADDR_W-1:0]              mesh_paddr;
+  logic [NUM_NODES-1:0][ APB_DATA_W-1:0]              mesh_pwdata;
+  logic [NUM_NODES-1:0][            3:0]              mesh_pstrb;
+  logic [NUM_NODES-1:0][            2:0]              mesh_pprot;
+  logic [NUM_NODES-1:0][ APB_DATA_W-1:0]              mesh_prdata;
+  logic [NUM_NODES-1:0]                               mesh_pready;
+  logic [NUM_NODES-1:0]                               mesh_pslverr;
+
+  logic [NUM_NODES-1:0][     TEMP_W-1:0]              mesh_temp_code;
+  logic [NUM_NODES-1:0]                               mesh_irq;
 
   sw_mesh #(
       .MX           (MX),
@@ -56,32 +61,34 @@ module sw_mesh_tb
       .THERMAL_EN   (THERMAL_EN),
       .NONMINIMAL_EN(NONMINIMAL_EN)
   ) u_mesh (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .s_axis_tvalid_i(mesh_s_axis_tvalid),
-      .s_axis_tready_o(mesh_s_axis_tready),
-      .s_axis_tdata_i (mesh_s_axis_tdata),
-      .s_axis_tlast_i (mesh_s_axis_tlast),
-      .s_axis_tdest_i (mesh_s_axis_tdest),
-      .s_axis_tuser_i (mesh_s_axis_tuser),
-      .m_axis_tvalid_o(mesh_m_axis_tvalid),
-      .m_axis_tready_i(mesh_m_axis_tready),
-      .m_axis_tdata_o (mesh_m_axis_tdata),
-      .m_axis_tlast_o (mesh_m_axis_tlast),
-      .m_axis_tid_o   (mesh_m_axis_tid),
-      .m_axis_tuser_o (mesh_m_axis_tuser),
-      .psel_i         (mesh_psel),
-      .penable_i      (mesh_penable),
-      .pwrite_i       (mesh_pwrite),
-      .paddr_i        (mesh_paddr),
-      .pwdata_i       (mesh_pwdata),
-      .pstrb_i        (mesh_pstrb),
-      .pprot_i        (mesh_pprot),
-      .prdata_o       (mesh_prdata),
-      .pready_o       (mesh_pready),
-      .pslverr_o      (mesh_pslverr),
-      .temp_code_i    (mesh_temp_code),
-      .irq_o          (mesh_irq)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .s_axis_tvalid_i     (mesh_s_axis_tvalid),
+      .s_axis_tready_o     (mesh_s_axis_tready),
+      .s_axis_tdata_i      (mesh_s_axis_tdata),
+      .s_axis_tlast_i      (mesh_s_axis_tlast),
+      .s_axis_tdest_i      (mesh_s_axis_tdest),
+      .s_axis_tuser_i      (mesh_s_axis_tuser),
+      .s_axis_space_o      (mesh_s_axis_space),
+      .m_axis_class_ready_i(mesh_m_axis_class_ready),
+      .m_axis_tvalid_o     (mesh_m_axis_tvalid),
+      .m_axis_tready_i     (mesh_m_axis_tready),
+      .m_axis_tdata_o      (mesh_m_axis_tdata),
+      .m_axis_tlast_o      (mesh_m_axis_tlast),
+      .m_axis_tid_o        (mesh_m_axis_tid),
+      .m_axis_tuser_o      (mesh_m_axis_tuser),
+      .psel_i              (mesh_psel),
+      .penable_i           (mesh_penable),
+      .pwrite_i            (mesh_pwrite),
+      .paddr_i             (mesh_paddr),
+      .pwdata_i            (mesh_pwdata),
+      .pstrb_i             (mesh_pstrb),
+      .pprot_i             (mesh_pprot),
+      .prdata_o            (mesh_prdata),
+      .pready_o            (mesh_pready),
+      .pslverr_o           (mesh_pslverr),
+      .temp_code_i         (mesh_temp_code),
+      .irq_o               (mesh_irq)
   );
 
   // --------------------------------------------------------------------------

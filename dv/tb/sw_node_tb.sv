@@ -22,46 +22,50 @@ module sw_node_tb
   // --------------------------------------------------------------------------
   // Local ports
   // --------------------------------------------------------------------------
-  logic                          s_axis_tvalid;
-  logic                          s_axis_tready;
-  logic        [FLIT_DATA_W-1:0] s_axis_tdata;
-  logic                          s_axis_tlast;
-  logic        [    COORD_W-1:0] s_axis_tdest;
-  logic        [            0:0] s_axis_tuser;
+  logic                                       s_axis_tvalid;
+  logic                                       s_axis_tready;
+  logic        [FLIT_DATA_W-1:0]              s_axis_tdata;
+  logic                                       s_axis_tlast;
+  logic        [    COORD_W-1:0]              s_axis_tdest;
+  logic        [            0:0]              s_axis_tuser;
 
-  logic                          m_axis_tvalid;
-  logic                          m_axis_tready;
-  logic        [FLIT_DATA_W-1:0] m_axis_tdata;
-  logic                          m_axis_tlast;
-  logic        [    COORD_W-1:0] m_axis_tid;
-  logic        [            0:0] m_axis_tuser;
+  logic                                       m_axis_tvalid;
+  logic                                       m_axis_tready;
+  logic        [FLIT_DATA_W-1:0]              m_axis_tdata;
+  logic                                       m_axis_tlast;
+  logic        [    COORD_W-1:0]              m_axis_tid;
+  logic        [            0:0]              m_axis_tuser;
 
-  logic                          psel;
-  logic                          penable;
-  logic                          pwrite;
-  logic        [ APB_ADDR_W-1:0] paddr;
-  logic        [ APB_DATA_W-1:0] pwdata;
-  logic        [            3:0] pstrb;
-  logic        [            2:0] pprot;
-  logic        [ APB_DATA_W-1:0] prdata;
-  logic                          pready;
-  logic                          pslverr;
+  // Class ready starts high, the release 1.0 behavior
+  logic        [NUM_CLASSES-1:0][SPACE_W-1:0] s_axis_space;
+  logic        [NUM_CLASSES-1:0]              m_axis_class_ready = '1;
 
-  logic        [     TEMP_W-1:0] temp_code;
-  logic                          irq;
+  logic                                       psel;
+  logic                                       penable;
+  logic                                       pwrite;
+  logic        [ APB_ADDR_W-1:0]              paddr;
+  logic        [ APB_DATA_W-1:0]              pwdata;
+  logic        [            3:0]              pstrb;
+  logic        [            2:0]              pprot;
+  logic        [ APB_DATA_W-1:0]              prdata;
+  logic                                       pready;
+  logic                                       pslverr;
+
+  logic        [     TEMP_W-1:0]              temp_code;
+  logic                                       irq;
 
   // --------------------------------------------------------------------------
   // Links, split into plain fields per port
   // --------------------------------------------------------------------------
-  sw_flit_t    [   NUM_DIRS-1:0] link_flit_in;
-  sw_credit_t  [   NUM_DIRS-1:0] link_credit_out;
-  sw_flit_t    [   NUM_DIRS-1:0] link_flit_out;
-  sw_credit_t  [   NUM_DIRS-1:0] link_credit_in;
-  sw_sb_link_t [   NUM_DIRS-1:0] sb_in;
-  sw_sb_link_t [   NUM_DIRS-1:0] sb_out;
+  sw_flit_t    [   NUM_DIRS-1:0]              link_flit_in;
+  sw_credit_t  [   NUM_DIRS-1:0]              link_credit_out;
+  sw_flit_t    [   NUM_DIRS-1:0]              link_flit_out;
+  sw_credit_t  [   NUM_DIRS-1:0]              link_credit_in;
+  sw_sb_link_t [   NUM_DIRS-1:0]              sb_in;
+  sw_sb_link_t [   NUM_DIRS-1:0]              sb_out;
 
-  logic        [   NUM_DIRS-1:0] mon_flit_valid;
-  logic        [   NUM_DIRS-1:0] mon_credit_valid;
+  logic        [   NUM_DIRS-1:0]              mon_flit_valid;
+  logic        [   NUM_DIRS-1:0]              mon_credit_valid;
 
   for (genvar p = 0; p < NUM_DIRS; p++) begin : g_link
     logic                   in_valid;
@@ -111,39 +115,41 @@ module sw_node_tb
       .THERMAL_EN   (THERMAL_EN),
       .NONMINIMAL_EN(NONMINIMAL_EN)
   ) u_node (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .node_coord_i   (node_coord),
-      .link_flit_i    (link_flit_in),
-      .link_credit_o  (link_credit_out),
-      .link_flit_o    (link_flit_out),
-      .link_credit_i  (link_credit_in),
-      .sb_i           (sb_in),
-      .sb_o           (sb_out),
-      .s_axis_tvalid_i(s_axis_tvalid),
-      .s_axis_tready_o(s_axis_tready),
-      .s_axis_tdata_i (s_axis_tdata),
-      .s_axis_tlast_i (s_axis_tlast),
-      .s_axis_tdest_i (s_axis_tdest),
-      .s_axis_tuser_i (s_axis_tuser),
-      .m_axis_tvalid_o(m_axis_tvalid),
-      .m_axis_tready_i(m_axis_tready),
-      .m_axis_tdata_o (m_axis_tdata),
-      .m_axis_tlast_o (m_axis_tlast),
-      .m_axis_tid_o   (m_axis_tid),
-      .m_axis_tuser_o (m_axis_tuser),
-      .psel_i         (psel),
-      .penable_i      (penable),
-      .pwrite_i       (pwrite),
-      .paddr_i        (paddr),
-      .pwdata_i       (pwdata),
-      .pstrb_i        (pstrb),
-      .pprot_i        (pprot),
-      .prdata_o       (prdata),
-      .pready_o       (pready),
-      .pslverr_o      (pslverr),
-      .temp_code_i    (temp_code),
-      .irq_o          (irq)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .node_coord_i        (node_coord),
+      .link_flit_i         (link_flit_in),
+      .link_credit_o       (link_credit_out),
+      .link_flit_o         (link_flit_out),
+      .link_credit_i       (link_credit_in),
+      .sb_i                (sb_in),
+      .sb_o                (sb_out),
+      .s_axis_tvalid_i     (s_axis_tvalid),
+      .s_axis_tready_o     (s_axis_tready),
+      .s_axis_tdata_i      (s_axis_tdata),
+      .s_axis_tlast_i      (s_axis_tlast),
+      .s_axis_tdest_i      (s_axis_tdest),
+      .s_axis_tuser_i      (s_axis_tuser),
+      .s_axis_space_o      (s_axis_space),
+      .m_axis_class_ready_i(m_axis_class_ready),
+      .m_axis_tvalid_o     (m_axis_tvalid),
+      .m_axis_tready_i     (m_axis_tready),
+      .m_axis_tdata_o      (m_axis_tdata),
+      .m_axis_tlast_o      (m_axis_tlast),
+      .m_axis_tid_o        (m_axis_tid),
+      .m_axis_tuser_o      (m_axis_tuser),
+      .psel_i              (psel),
+      .penable_i           (penable),
+      .pwrite_i            (pwrite),
+      .paddr_i             (paddr),
+      .pwdata_i            (pwdata),
+      .pstrb_i             (pstrb),
+      .pprot_i             (pprot),
+      .prdata_o            (prdata),
+      .pready_o            (pready),
+      .pslverr_o           (pslverr),
+      .temp_code_i         (temp_code),
+      .irq_o               (irq)
   );
 
 endmodule

@@ -20,7 +20,7 @@ TOP_input_unit  := sw_input_unit
 TOP_output_unit := sw_output_unit
 TOP_xbar        := sw_xbar
 TOP_ni          := sw_ni
-TOP_regulation  := sw_regulation_unit
+TOP_regulation  := sw_regulation
 TOP_route_unit  := sw_route_unit
 TOP_vc_alloc    := sw_vc_alloc
 TOP_sw_alloc    := sw_sw_alloc
@@ -31,9 +31,8 @@ $(foreach unit,$(UNITS),$(if $(TOP_$(unit)),,$(error unknown unit $(unit))))
 # Sources, constraints and libraries
 # ----------------------------------------------------------------------------
 FILE_LIST    := rtl/sw_node.f
-WRAPPER      := syn/pnr/sw_regulation_unit.sv
-SOURCE_ARGS  := -f $(FILE_LIST) $(WRAPPER)
-RTL_FILES    := $(addprefix $(ROOT)/,$(shell grep -v '^+' $(ROOT)/$(FILE_LIST)) $(WRAPPER))
+SOURCE_ARGS  := -f $(FILE_LIST)
+RTL_FILES    := $(addprefix $(ROOT)/,$(shell grep -v '^+' $(ROOT)/$(FILE_LIST)))
 
 PNR_SDC        := $(PNR_DIR)/sw_unit.sdc
 PNR_SYNTH_LIBS := $(ASAP7_SS_LIBS)
@@ -62,9 +61,8 @@ summary: $(foreach unit,$(UNITS),$(PNR_BUILD)/$(unit)/equiv.done)
 SOURCE_DIR := $(PNR_BUILD)/src
 
 $(SOURCE_DIR)/copy.done: $(RTL_FILES)
-	rm -rf $(SOURCE_DIR) && mkdir -p $(SOURCE_DIR)/$(dir $(WRAPPER))
+	rm -rf $(SOURCE_DIR) && mkdir -p $(SOURCE_DIR)
 	cp -r $(ROOT)/rtl $(SOURCE_DIR)/
-	cp $(ROOT)/$(WRAPPER) $(SOURCE_DIR)/$(WRAPPER)
 	touch $@
 
 # Synthesis of one unit

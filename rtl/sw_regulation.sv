@@ -1,17 +1,16 @@
 // ============================================================================
-// sw_regulation_unit.sv : sideband, controller and registers for layout
+// sw_regulation.sv : temperature, sideband, controller and registers
 // ============================================================================
 
-// The node instantiates these four blocks side by side. This wrapper joins
-// them exactly as sw_node does with THERMAL_EN set, so that they are laid out
-// and proved as one unit.
+`include "sw_assert.svh"
 
-module sw_regulation_unit
+module sw_regulation
   import sw_pkg::*;
 #(
     parameter int unsigned MX            = MAX_MX,
     parameter int unsigned MY            = MAX_MY,
     parameter int unsigned MZ            = MAX_MZ,
+    parameter bit          THERMAL_EN    = THERMAL_EN_DEFAULT,
     parameter bit          NONMINIMAL_EN = NONMINIMAL_EN_DEFAULT
 ) (
     input logic      clk_i,
@@ -47,8 +46,11 @@ module sw_regulation_unit
     input  logic                            ni_err_long_i,
     input  logic                            ni_err_dest_i,
     output sw_state_word_t                  state_o,
-    output logic           [    TEMP_W-1:0] temp_o
+    output logic           [    TEMP_W-1:0] temp_o,
+    output sw_state_word_t                  ctrl_state_o
 );
+
+  localparam sw_state_word_t RESET_WORD = reset_state_word(MZ);
 
   // --------------------------------------------------------------------------
   // Temperature filter
@@ -63,58 +65,72 @@ module sw_regulation_unit
   // --------------------------------------------------------------------------
   // Sideband node and regulation controller
   // --------------------------------------------------------------------------
-  logic            [NUM_EPOCHS-1:0] idle_q;
-  logic            [NUM_EPOCHS-1:0] root_idle;
-  logic            [    TEMP_W-1:0] root_temp;
-  logic                             is_root;
-  sw_state_word_t                   ctrl_state;
-  sw_ctrl_cfg_t                     ctrl_cfg;
-  sw_ctrl_status_t                  ctrl_status;
-  logic                             drain_stall;
+  // Only the controller reads the configuration.
+  /* verilator lint_off UNUSEDSIGNAL */
+  sw_ctrl_cfg_t    ctrl_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  sw_ctrl_status_t ctrl_status;
+  logic            drain_stall;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      idle_q <= '0;
-    end else begin
-      idle_q <= router_idle_i & ni_idle_i;
+  if (THERMAL_EN) begin : g_thermal
+    logic [NUM_EPOCHS-1:0] idle_q;
+    logic [NUM_EPOCHS-1:0] root_idle;
+    logic [    TEMP_W-1:0] root_temp;
+    logic                  is_root;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        idle_q <= '0;
+      end else begin
+        idle_q <= router_idle_i & ni_idle_i;
+      end
     end
+
+    assign is_root = node_coord_i == '0;
+
+    sw_sideband #(
+        .MX(MX),
+        .MY(MY),
+        .MZ(MZ)
+    ) u_sideband (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .node_coord_i(node_coord_i),
+        .sb_i        (sb_i),
+        .sb_o        (sb_o),
+        .idle_i      (idle_q),
+        .temp_i      (temp_o),
+        .ctrl_state_i(ctrl_state_o),
+        .state_o     (state_o),
+        .root_idle_o (root_idle),
+        .root_temp_o (root_temp)
+    );
+
+    sw_ctrl #(
+        .MX(MX),
+        .MY(MY),
+        .MZ(MZ)
+    ) u_ctrl (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .is_root_i    (is_root),
+        .cfg_i        (ctrl_cfg),
+        .root_idle_i  (root_idle),
+        .root_temp_i  (root_temp),
+        .state_o      (ctrl_state_o),
+        .status_o     (ctrl_status),
+        .drain_stall_o(drain_stall)
+    );
+  end else begin : g_no_thermal
+    assign sb_o         = '0;
+    assign state_o      = RESET_WORD;
+    assign ctrl_state_o = RESET_WORD;
+    assign ctrl_status  = '0;
+    assign drain_stall  = 1'b0;
+
+    logic unused_inputs;
+    assign unused_inputs = ^{sb_i, router_idle_i, ni_idle_i};
   end
-
-  assign is_root = node_coord_i == '0;
-
-  sw_sideband #(
-      .MX(MX),
-      .MY(MY),
-      .MZ(MZ)
-  ) u_sideband (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .node_coord_i(node_coord_i),
-      .sb_i        (sb_i),
-      .sb_o        (sb_o),
-      .idle_i      (idle_q),
-      .temp_i      (temp_o),
-      .ctrl_state_i(ctrl_state),
-      .state_o     (state_o),
-      .root_idle_o (root_idle),
-      .root_temp_o (root_temp)
-  );
-
-  sw_ctrl #(
-      .MX(MX),
-      .MY(MY),
-      .MZ(MZ)
-  ) u_ctrl (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .is_root_i    (is_root),
-      .cfg_i        (ctrl_cfg),
-      .root_idle_i  (root_idle),
-      .root_temp_i  (root_temp),
-      .state_o      (ctrl_state),
-      .status_o     (ctrl_status),
-      .drain_stall_o(drain_stall)
-  );
 
   // --------------------------------------------------------------------------
   // Register block
@@ -123,7 +139,7 @@ module sw_regulation_unit
       .MX           (MX),
       .MY           (MY),
       .MZ           (MZ),
-      .THERMAL_EN   (1'b1),
+      .THERMAL_EN   (THERMAL_EN),
       .NONMINIMAL_EN(NONMINIMAL_EN)
   ) u_regs (
       .clk_i               (clk_i),
@@ -151,5 +167,10 @@ module sw_regulation_unit
       .ctrl_drain_stall_i  (drain_stall),
       .irq_o               (irq_o)
   );
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+  `SW_ASSERT(a_idle_not_adopted_set, !(router_idle_i[ni_epoch_i] && ni_idle_i[ni_epoch_i]))
 
 endmodule
