@@ -21,15 +21,21 @@ module includes the assertion macros of ``sw_assert.svh``.
    ===================  =====  ===========================================================
    sw_node              1      Node top, straps and external ports
    sw_router            1      Seven-port router
-   sw_input_unit        7      VC buffers, VC state, wait age, credit return
+   sw_input_unit        7      Class buffers, VC state, wait age, credit return
+   sw_class_buf         16     Ten flit slots of one class shared by its VCs (eight for one
+                               VC with THERMAL_EN = 0), two per input unit and two in the NI
    sw_route_unit        1      Output selection and next-hop route masks
    sw_route_fn          7      Routing function (six in the router, one in the NI)
    sw_vc_alloc          1      VC allocator
    sw_sw_alloc          1      Switch allocator
    sw_age_arbiter       many   Age and round-robin arbiter of both allocators
-   sw_output_unit       7      Credit counters, output VC ownership, link register
+   sw_output_unit       7      Outstanding counts, output VC ownership, link register
+   sw_send_rule         9      Sending rule and free counts (one per output unit, two in
+                               the NI)
    sw_xbar              1      7×7 crossbar
    sw_ni                1      Network interface (ingress, egress, throttle)
+   sw_regulation        1      Regulation unit: temperature filter, register block, idle
+                               flag register, root compare, sideband node and controller
    sw_regs              1      APB register block
    sw_ctrl              1      Regulation controller, active at the root
    sw_sideband          1      Drain AND tree, temperature maximum, state broadcast
@@ -55,7 +61,7 @@ delay of the link falls in stage 1.
    =====  ===========================================================================
    Stage  Work
    =====  ===========================================================================
-   1      The arriving flit is written into its VC buffer. Output selection is
+   1      The arriving flit is written into its class buffer. Output selection is
           computed for the head that will be at the front of each VC in the next
           cycle and registered.
    2      VC allocation and speculative switch allocation from registered state.
@@ -79,11 +85,28 @@ one. Both candidates come from registers and the link input only.
 2.3 Credit loop
 ---------------
 
-A credit spent at an upstream grant in cycle g returns to the counter at the
-end of cycle g+4 and can be spent again in cycle g+5. The downstream router
-loads its credit register in the cycle its flit wins the switch. The slot is
-read in the cycle after the grant, and the next flit for that slot arrives at
-least three cycles later.
+A flit granted upstream in cycle g is counted as outstanding from the end of
+cycle g. Its credit returns to the counter at the end of cycle g+4, and the
+slot it held can be claimed again in cycle g+5. The downstream router loads
+its credit register in the cycle its flit wins the switch. The slot is read
+in the cycle after the grant, and the next flit for that slot arrives at least
+three cycles later. Eight slots for one VC exceed the five-cycle loop, so one
+VC streams at one flit per cycle.
+
+2.4 Class buffers and the sending rule
+--------------------------------------
+
+Every receiver of a link (the seven input units and the NI egress) holds one
+``sw_class_buf`` per message class. Its ten slots are shared by the class's
+two epoch VCs, each of which keeps its own order as a list of slots. The
+sender of the link keeps the receiver within its slots by the sending rule of
+the interface datasheet (section 3.2), which one module, ``sw_send_rule``,
+computes for every output unit and for the NI ingress. Each VC is guaranteed
+two slots and holds at most eight, so in steady state the active VC of each
+class has eight slots and a port still holds twenty. The link protocol is
+unchanged (one credit per flit, returned per VC). The free count that output
+selection compares is what the rule still allows, at most eight, and is held
+in four bits (``CREDIT_W``).
 
 3. Unit boundaries
 ==================
@@ -126,9 +149,9 @@ Parameters: ``NUM_VCS``.
    ======================  ===  ==============================  ============================================================
 
 A head's ownership is set by ``va_grant_i`` and cleared when its tail leaves.
-Every head keeps its own header with its buffer entry, so up to three packets
-can share one five-flit buffer. The candidate outputs depend only on registers
-and ``flit_i``.
+Every head keeps its own header with its buffer slot, so one VC can hold four
+two-flit packets. The candidate outputs depend only on registers and
+``flit_i``.
 
 3.2 sw_route_fn
 ---------------
@@ -154,7 +177,7 @@ Parameters: ``NUM_VCS``, ``NONMINIMAL_EN``.
    cand_pop_valid_i        in   [NUM_PORTS-1:0][NUM_VCS-1:0]
    cand_pop_mask_i         in   sw_port_mask_t [NUM_PORTS-1:0][NUM_VCS-1:0]
    vc_popped_i             in   [NUM_PORTS-1:0][NUM_VCS-1:0]
-   out_credits_i           in   [NUM_PORTS-1:0][NUM_VCS-1:0][CREDIT_W-1:0]      Output credit counters (registered)
+   out_credits_i           in   [NUM_PORTS-1:0][NUM_VCS-1:0][CREDIT_W-1:0]      Free counts of the output VCs (registered)
    out_free_i              in   [NUM_PORTS-1:0][NUM_VCS-1:0]                    Output VC owned by no packet (registered)
    sel_valid_o             out  [NUM_PORTS-1:0][NUM_VCS-1:0]                    Stage 2 selection of input VC (p, v) is valid
    sel_port_o              out  sw_port_e [NUM_PORTS-1:0][NUM_VCS-1:0]          Selected output port
@@ -216,8 +239,8 @@ credit.
 Parameters: ``NUM_VCS``, ``NONMINIMAL_EN``. Ports ``clk_i``, ``rst_ni``,
 ``node_coord_i``, ``flit_i``, ``credit_o``, ``flit_o``, ``credit_i`` (each
 ``[NUM_PORTS-1:0]`` of sw_flit_t or sw_credit_t, port 6 toward the NI) and
-``idle_o`` (``[NUM_EPOCHS-1:0]``): every input VC of the set empty and every
-output credit counter of the set at five. The router holds the output units
+``idle_o`` (``[NUM_EPOCHS-1:0]``): every input VC of the set empty and no
+output VC of the set with a flit outstanding. The router holds the output units
 and the crossbar.
 
 3.7 sw_ni
@@ -232,7 +255,7 @@ Parameters: ``MX``, ``MY``, ``MZ``, ``THERMAL_EN``, ``NONMINIMAL_EN``.
    =====================  ===  ====================  ===============================================================
    clk_i, rst_ni          in   logic
    node_coord_i           in   sw_coord_t
-   s_axis_*, m_axis_*          see datasheet         AXI4-Stream ports of the node
+   s_axis_*, m_axis_*          see datasheet         AXI4-Stream and per-class flow control ports of the node
    inj_flit_o             out  sw_flit_t             Registered flit toward the router's local input
    inj_credit_i           in   sw_credit_t           Credits from the router's local input
    ej_flit_i              in   sw_flit_t             Flit from the router's local output
@@ -247,8 +270,18 @@ Parameters: ``MX``, ``MY``, ``MZ``, ``THERMAL_EN``, ``NONMINIMAL_EN``.
    err_dest_o             out  logic                 One-cycle pulse per bad destination
    =====================  ===  ====================  ===============================================================
 
-3.8 sw_sideband, sw_temp_filter, sw_ctrl and sw_regs
-----------------------------------------------------
+3.8 sw_regulation, sw_sideband, sw_temp_filter, sw_ctrl and sw_regs
+--------------------------------------------------------------------
+
+``sw_regulation`` takes the node's parameters and holds the four modules
+below, with the register that samples the node's idle flags and the compare
+of the straps with the root. It passes the sideband links, the APB port, the
+sensor input and the interrupt of the node, takes the router's and the NI's
+idle flags, the NI's adopted epoch, throttle state and error pulses, and
+returns the received state word, the filtered temperature code and the
+controller's word (``ctrl_state``, read by the testbench). With THERMAL_EN = 0
+it holds only the filter and the register block. The layout treats it as the
+unit 'regulation'.
 
 .. table:: Thermal unit ports
 
@@ -302,12 +335,13 @@ below.
    ============================================  =====================================
    Datasheet                                     Units
    ============================================  =====================================
-   Input Unit                                    sw_input_unit
+   Input Unit                                    sw_input_unit, sw_class_buf
    Route Unit                                    sw_route_fn, sw_route_unit
    Allocators                                    sw_age_arbiter, sw_vc_alloc,
                                                  sw_sw_alloc
-   Router Top, Output Unit, Crossbar and Fabric  sw_router, sw_output_unit, sw_xbar,
-                                                 sw_node, sw_mesh
+   Router Top, Output Unit, Crossbar and Fabric  sw_router, sw_output_unit,
+                                                 sw_send_rule, sw_xbar, sw_node,
+                                                 sw_regulation, sw_mesh
    Network Interface                             sw_ni and its parts
    Register Block and Regulation Controller      sw_regs, sw_ctrl
    Sideband Node                                 sw_sideband, sw_temp_filter

@@ -113,8 +113,15 @@ L_th = MZ means that no layer is hot. Packets stamped Tr_B carry L_th = MZ.
 
 Every port has one VC for each pair of message class and epoch. The VC number
 is {epoch, class}, so VC 0 and 1 form epoch set 0 and VC 2 and 3 form epoch
-set 1. A packet keeps the VC number given by its stamps on every hop. Each VC
-buffer holds five flits.
+set 1. A packet keeps the VC number given by its stamps on every hop.
+
+Every receiver of a link (each router input port and the NI egress) holds one
+class buffer of ten flit slots per message class. The two VCs of a class, one
+per epoch, share its slots, and each VC keeps its own first-in first-out
+order. Every slot holds the header of its flit, so one VC can hold four
+two-flit packets with all four headers. A VC is guaranteed two slots and holds
+at most eight. With THERMAL_EN = 0 each class has one VC and its class buffer
+has eight slots.
 
 3. Router links
 ===============
@@ -151,13 +158,40 @@ is driven from a register.
 3.2 Credit protocol
 -------------------
 
-A sender keeps one counter per VC of the receiver, reset to five. It sends a
-flit only when the counter of that VC is above zero and decrements it for every
-flit sent. The receiver returns one credit for every flit that leaves its
-buffer. A sender may have at most five flits of one VC in flight and buffered.
-A credit that the receiver returns in cycle c can be spent by the sender from
-cycle c+1. The loop from a flit leaving the sender's allocation stage to the
-credit being usable again is five cycles, so one VC sustains one flit per cycle.
+A sender counts, for every VC of the receiver, the flits it has sent on that
+VC and not yet had credited back (outstanding, zero after reset). For a VC e
+whose class has the other epoch VC ē, a flit may be sent on e only when
+
+   outstanding(e) + 1 + max(outstanding(ē), 2) ≤ 10
+
+With THERMAL_EN = 0 the rule is outstanding(e) + 1 ≤ 8. The free count of a
+VC is the number of flits the rule still allows:
+
+   free(e) = 10 − max(outstanding(ē), 2) − outstanding(e)
+
+or 8 − outstanding(e) with THERMAL_EN = 0. It lies between 0 and 8. A sender
+therefore never has more than ten flits of one class, or eight of one VC, in
+flight and buffered, and every VC can always have two.
+
+The receiver returns one credit on the flit's VC for every flit that leaves its
+buffer, at most one per cycle. A credit that the receiver returns in cycle c
+lowers the outstanding count at the end of cycle c. A packet that already owns
+the output VC can spend it from cycle c+1, so its next flit is on the link in
+cycle c+3 at the earliest. A head that still waits for the output VC sees the
+new free count in output selection in cycle c+1 (section 5.2) and can be
+granted from cycle c+2, so it is on the link in cycle c+4 at the earliest. The
+NI spends a credit that reaches it in cycle c from cycle c+1. The loop from a flit leaving the sender's allocation
+stage to its credit being usable again is five cycles, so one VC with eight
+slots sustains one flit per cycle.
+
+While the other VC of its class has more than two flits outstanding, a VC is
+held to the remaining slots. Right after an epoch flip, on a link whose old VC
+still holds eight flits behind a blocked packet, the new VC can have only two
+flits outstanding, which carries 0.4 flits per cycle over the five-cycle loop,
+until the old traffic on that link clears. Injection does not stop. The rule
+is symmetric, so once the new VC has taken the slots, the rest of the old
+traffic on that link is held to the slots left to its VC, at least two, and
+an old set drains more slowly under heavy new traffic than on idle links.
 
 A link whose neighbor is outside the mesh is tied off by the mesh: its flit and
 credit inputs are held at zero. The routing function never selects such an
@@ -273,12 +307,12 @@ the design meets it exactly.
 --------------------
 
 A head that does not yet own an output VC chooses among the ports of its
-route mask. A port is eligible when its VC of the packet's VC number has at
-least one credit and is owned by no packet, or is owned by a packet whose tail
-is at the front of its input buffer. The second case lets the next packet take
+route mask. A port is eligible when its VC of the packet's VC number has a
+free count above zero (section 3.2) and is owned by no packet, or is owned by
+a packet whose tail is at the front of its input buffer. The second case lets the next packet take
 the VC in the cycle after the tail is switched. VC allocation grants only a VC
 that is actually free. Among eligible ports the one with
-the most credits is chosen, using the credit counts of the previous cycle.
+the highest free count is chosen, using the free counts of the previous cycle.
 Ties go to the first in the order Down, East, West, North, South, Up. The
 choice is refreshed every cycle until the head is granted an output VC, and is
 fixed from then on.
@@ -317,6 +351,22 @@ packets to it. Each beat is one flit.
    s_axis_tuser_i     1      in         Message class, first beat
    =================  =====  =========  =====================================
 
+Two further signals carry per-class flow control (sections 6.5 and 6.6). A
+tile that ties ``m_axis_class_ready_i`` high and ignores ``s_axis_space_o``
+sees the behavior of release 1.0.
+
+.. table:: Per-class flow control
+
+   ====================  =====  =========  ================================================
+   Signal                Width  Direction  Meaning
+   ====================  =====  =========  ================================================
+   s_axis_space_o        2×4    out        Ingress space of class c in bits 4c+3:4c
+   m_axis_class_ready_i  2      in         Egress may start a packet of class c (bit c)
+   ====================  =====  =========  ================================================
+
+In ``sw_node`` they are ``[NUM_CLASSES-1:0][SPACE_W-1:0] s_axis_space_o`` and
+``[NUM_CLASSES-1:0] m_axis_class_ready_i`` with SPACE_W = 4.
+
 .. table:: AXI4-Stream master (egress)
 
    =================  =====  =========  =====================================
@@ -339,7 +389,7 @@ others. TID and TUSER are constant over a delivered packet.
 Ingress is cut-through. The NI stamps the head with its source coordinates,
 the class, and mode, L_th and epoch from the state word it has adopted
 (section 8.3), computes the route mask for its own router, and sends each beat
-as a flit on VC {epoch, class} when that VC has a credit. It accepts at most
+as a flit on VC {epoch, class} when the rule of section 3.2 allows it. It accepts at most
 one beat per cycle and sustains one per cycle while credits last. TREADY may
 stay low for any number of cycles, and a beat is never lost once accepted.
 
@@ -374,13 +424,89 @@ its own node is legal and is delivered through the router.
 6.4 Egress
 ----------
 
-Egress has a five-flit buffer per VC. A packet arbiter picks, round-robin, a
-VC whose front flit is a head, and streams that packet to the master port until
-its tail, which sets TLAST. TVALID may drop inside a packet while the next
+Egress has a class buffer per class (section 2.2). A packet arbiter picks,
+round-robin, a VC whose front flit is a head and whose class is ready (section
+6.6), and streams that packet to the master port until its tail, which sets
+TLAST. TVALID may drop inside a packet while the next
 flit is on its way. Packets between one pair of nodes can arrive in any order,
 and the flits of one packet always arrive in order. The tile must keep
 accepting delivered packets independently of its own injection. With TREADY
 held high the egress delivers one flit per cycle.
+
+6.5 Ingress space
+-----------------
+
+For each class c the node drives ``s_axis_space_o[c]``, the number of beats
+of a class c packet started in this cycle that the NI is certain to accept
+and pass on to its router without TREADY going low, when the beats are offered
+one per cycle. It is computed from registered state only, so no input changes
+it within the cycle. Its value in cycle t is
+
+   space[c] = free({epoch, c}), counting a beat that the NI still holds as sent
+
+when the slave port is at a packet boundary and TREADY is high in cycle t, and
+zero otherwise. The port is at a packet boundary when the last beat it
+accepted had TLAST, or when it has accepted no beat since reset. Here epoch is
+the NI's adopted epoch in cycle t, which is the epoch that a first beat
+accepted in cycle t is stamped with, and free is the free count of section 3.2
+over the flits that the NI has sent to its router's local input and not yet
+had credited back. The space is therefore zero in reset, while a packet is in
+progress or being dropped, while the throttle holds packet starts (section 9),
+and while the NI holds a beat that has no credit.
+
+The space changes as follows.
+
+* A credit that reaches the NI in cycle c raises the space from cycle c+1.
+* Every beat that the NI sends lowers the free count of its VC, and a send on
+  one VC can lower the free count of the other epoch VC of its class.
+* An epoch adoption in cycle c (section 8.3) switches the space to the new VC
+  from cycle c+1, the first cycle in which a packet can be stamped with the new
+  epoch. The space of the new VC can be lower than that of the old one.
+* The throttle and the packet boundary act in the cycle in which they change
+  TREADY.
+
+A tile must compare the space with the packet length in the cycle in which it
+offers the first beat, because a value seen one cycle earlier can be higher.
+A source that starts a packet only when the space covers all of it never sees
+TREADY low inside the packet. At best, with the router forwarding every flit
+at once, such a source starts a packet of L beats every max(L, 2L − 4) cycles,
+for example an eight-beat packet every twelve cycles (0.67 beats per cycle),
+because four credits of the previous packet are still on their way back. A
+class 1 packet may start on any non-zero space, since class 1 always drains and
+its stall is bounded.
+
+Right after an adoption the old VC of a class can still have up to eight flits
+outstanding, and the space of the class is then as low as two until those
+credits return. A source that waits for the space is delayed, and one that
+does not is accepted at a reduced rate. Injection never stops.
+
+6.6 Egress class ready
+----------------------
+
+The egress starts a packet of class c only while ``m_axis_class_ready_i[c]``
+is high. It picks the next packet in a cycle t in which it is not streaming a
+packet, and its output stage is empty or holds a beat that is taken in cycle t
+(TVALID and TREADY high). In that cycle it picks, round-robin over its VCs,
+one whose front flit is a head and whose class ready is high in cycle t. The
+head of that packet is presented (TVALID high) from cycle t+1, and the packet
+is then streamed to its tail whatever class ready does. The earliest pick
+after a packet is the cycle in which its tail is taken, so the class ready of
+that cycle decides whether the next packet follows at once.
+
+Once a head is presented, the tile must accept the whole packet without
+waiting on its own injection. In every cycle t in which class ready c is high,
+the tile must have room for every class c packet picked up to and including
+cycle t. The pick of cycle t is only seen in cycle t+1, so a tile whose class
+ready is a register holds it high only while it has room for two whole packets
+beyond those presented to it. A request and response protocol on top of the
+node stays free of protocol deadlock when its endpoints hold class 1 ready high
+in every cycle (the room for responses is reserved when the request is
+issued), lower class 0 ready only while full, and start a class 0 packet only
+when the ingress space covers all of it.
+
+Class 0 back-pressure from a tile and the throttle, which applies to both
+classes, delay drain confirmation (section 8.4), because an old-epoch packet
+held in the egress keeps its set's idle flag low, as a paused source does.
 
 7. APB port
 ===========
@@ -471,10 +597,10 @@ Each node computes idle[s] for epoch set s. It is true when all of the
 following hold: the NI's adopted epoch differs from s and no packet of set s
 is part-way through the NI ingress, including an accepted beat of set s that
 still waits for a credit; every input VC of set s is empty on all
-seven ports; every output credit counter of set s, the local port included, is
-at five; the NI egress output stage holds no flit of set s; and the NI's credits
-toward its router for set s are at five. A flit on a link or a credit in flight
-keeps a counter short and the flag low.
+seven ports; no output VC of set s, the local port included, has a flit
+outstanding; the NI egress output stage holds no flit of set s; and the NI has
+no flit of set s outstanding toward its router. A flit on a link or a credit in
+flight counts as outstanding and keeps the flag low.
 
 The root's controller sets the drained bit in the cycle after the reduced
 idle flag of the old set is seen high. The bound below is a requirement of the
@@ -597,9 +723,9 @@ cycle, the outcome is as follows.
 reset synchronizer, so nodes leave reset together on the second rising edge
 of ``clk_i`` after ``rst_ni`` rises. The whole fabric is one reset domain.
 During reset TREADY, PREADY, TVALID and every link and credit valid are low,
-and all packets, credits and controller state are lost. After reset every
-credit counter is full and every port accepts a transfer in its first cycle out
-of reset. The reset state word is Tr_B with L_th = MZ, epoch 0, drained set,
+the ingress space is zero, and all packets, credits and controller state are
+lost. After reset no flit is outstanding, the space of each class is eight, and
+every port accepts a transfer in its first cycle out of reset. The reset state word is Tr_B with L_th = MZ, epoch 0, drained set,
 throttle clear, T_L = 0x3FF and a floor of 64, so both epoch sets count as
 drained.
 
@@ -608,8 +734,11 @@ drained.
 
 ``sw_mesh`` instantiates MX×MY×MZ nodes with their links, sideband links and
 edge tie-offs, and the reset synchronizer. Node index k = x + MX·(y + MY·z).
-Its ports are the node's AXI4-Stream, APB, ``temp_code_i`` and ``irq_o``
-ports as packed arrays indexed by k, plus ``clk_i`` and ``rst_ni``.
+Its ports are the node's AXI4-Stream, per-class flow control, APB,
+``temp_code_i`` and ``irq_o`` ports as packed arrays indexed by k, plus
+``clk_i`` and ``rst_ni``. The flow control ports are
+``[NUM_NODES-1:0][NUM_CLASSES-1:0][SPACE_W-1:0] s_axis_space_o`` and
+``[NUM_NODES-1:0][NUM_CLASSES-1:0] m_axis_class_ready_i``.
 
 Tests observe the links inside the mesh through the nets below. Node k is
 instantiated as ``g_node[k].u_node``.

@@ -3,7 +3,7 @@ Input Unit
 ==========
 
 ``sw_input_unit`` terminates one router input link. It buffers the arriving
-flits per virtual channel, tracks the state of the flit at the front of every
+flits in one class buffer per message class, tracks the state of the flit at the front of every
 VC, offers the route unit the heads that may reach the front, and returns one
 credit upstream for every flit that leaves. The router holds seven instances,
 one per port. Its ports and the parameter ``NUM_VCS`` are listed in section 3.1
@@ -12,56 +12,86 @@ of the node microarchitecture.
 1. Storage
 ==========
 
-Every VC has its own buffer of ``VC_DEPTH`` = 5 entries in a ``sw_ram_2p``
-instance. An entry holds the full header and the payload, so every head keeps
-its own header and up to three packets (H T H T H) can share one buffer. One
-RAM per VC keeps each array within the 4,096-bit limit of the storage rules.
+Each message class has one class buffer (``sw_class_buf``), so the unit holds
+two. A class buffer has ``CLASS_SLOTS`` = 10 slots shared by the class's two
+epoch VCs (VC c and VC c+2), or ``VC_DEPTH`` = 8 slots for its single VC when
+the unit is built with two VCs (THERMAL_EN = 0). The upstream sending rule of
+the interface datasheet (section 3.2) keeps every VC within eight flits and
+the class within ten, so a write always finds a free slot.
 
-Head, tail and route mask of each entry are also kept in flops beside the
-RAM, because the selection candidate behind the front has to be read in the
-same cycle as the RAM read of stage 3.
+A slot holds the header without its route mask and the payload
+(``sw_input_entry_t``, 278 bits). The crossbar replaces the route mask of
+every head it passes, so the mask is kept only beside the slot, for
+selection. Every slot keeps its own header, so one VC can hold four two-flit
+packets with all four headers.
 
-.. table:: Storage per VC
+.. table:: Storage per class buffer (THERMAL_EN = 1)
 
-   ===============  ===========  =====  ================================================
-   Array            Size (bits)  Reset  Contents
-   ===============  ===========  =====  ================================================
-   ``u_buffer``     5 × 285      no     Header and payload of each entry
-   ``slot_head_q``  5            yes    Entry is a head
-   ``slot_tail_q``  5            yes    Entry is a tail
-   ``slot_mask_q``  5 × 7        no     Route mask of each entry
-   ===============  ===========  =====  ================================================
+   =========================  ===========  =====  ==============================================
+   Array                      Size (bits)  Reset  Contents
+   =========================  ===========  =====  ==============================================
+   ``u_slots``                10 × 278     no     Header and payload of each slot
+   ``g_vc[e].u_link``         10 × 4       no     Slot that follows each slot in VC e
+   ``g_vc[e].u_attr``         10 × 9       no     Head, tail and route mask of VC e's slots
+   ``used_q``                 10           yes    Slot holds a flit
+   =========================  ===========  =====  ==============================================
 
-A slot is never read before it is written, so the RAM and the masks are left
-out of reset.
+Every array sits behind the ``sw_ram_2p`` wrapper and stays below 4,096 bits.
+A slot is never read before it is written, so the arrays are left out of
+reset. Each VC has its own link and attribute arrays, written only with its
+own flits, because both VCs read the entry behind their front in every cycle.
+
+1.1 Slot lists
+--------------
+
+A write takes the lowest free slot of ``used_q``. The slot is linked behind
+the VC's last slot and becomes its new last slot, or its front slot when the
+VC is empty. A pop frees the VC's front slot at the end of the cycle, and the
+slot behind it becomes the front. The stage 3 read of the popped slot follows
+in the next cycle, and a write into that freed slot in the same cycle lands
+only at its end, so the read still sees the popped flit.
+
+Each VC keeps its front slot, the slot behind it and its last slot in
+registers, with the attributes of its front. The attributes of the entry
+behind the front are read from its attribute array at the registered second
+slot, and the slot after that from its link array. No array read therefore
+lies between a grant and the next front, and selection reads the candidate
+behind the front from one array access, as before.
 
 2. State
 ========
 
-The per-VC registers are listed below. All of them are reset by ``rst_ni``.
+The registers of each class buffer VC and of each input VC are listed below.
+All of them are reset by ``rst_ni``.
 
-.. table:: Per-VC registers
+.. table:: Registers per class buffer VC
 
    =================  =====  ==========  =========================================================
    Register           Width  Reset       Meaning
    =================  =====  ==========  =========================================================
-   ``wr_ptr_q``       3      0           Slot of the next write, 0 to 4
-   ``rd_ptr_q``       3      0           Slot of the front entry, 0 to 4
-   ``count_q``        3      0           Entries held, 0 to 5
-   ``front_valid_q``  1      0           Front entry present (``vc_valid_o``)
-   ``front_head_q``   1      0           Front entry is a head (``vc_head_o``)
-   ``front_tail_q``   1      0           Front entry is a tail (``vc_tail_o``)
-   ``front_mask_q``   7      0           Route mask of the front entry
-   ``empty_q``        1      1           No entry held (``vc_empty_o``)
+   ``count_q``        4      0           Flits held, 0 to 8
+   ``head_q``         4      0           Front slot
+   ``second_q``       4      0           Slot behind the front, valid with two flits or more
+   ``tail_q``         4      0           Last slot
+   ``front_valid_q``  1      0           Front flit present (``vc_valid_o``)
+   ``front_attr_q``   9      0           Head, tail and route mask of the front flit
+   =================  =====  ==========  =========================================================
+
+.. table:: Registers per input VC
+
+   =================  =====  ==========  =========================================================
+   Register           Width  Reset       Meaning
+   =================  =====  ==========  =========================================================
    ``owns_q``         1      0           Front packet owns an output VC (``vc_owns_o``)
    ``out_port_q``     3      East        Port of that output VC (``vc_out_port_o``)
    ``age_q``          4      0           Cycles the front flit has waited (``vc_age_o``)
    ``popped_q``       1      0           A flit left in the previous cycle (``vc_popped_o``)
    =================  =====  ==========  =========================================================
 
-The unit also holds one stage 3 read register (slot, head and tail of the
-granted flit) and the credit register that drives ``credit_o``. The credit
-register also gives the valid and VC fields of ``rd_flit_o``.
+``vc_empty_o`` is decoded from ``count_q``. The unit also holds one stage 3
+read register (slot, class, head and tail of the granted flit) and the credit
+register that drives ``credit_o``. The credit register also gives the valid
+and VC fields of ``rd_flit_o``, whose route mask is zero.
 
 3. Timing
 =========
@@ -74,21 +104,21 @@ the unit as shown in the table below.
    ======  ==================================================================================
    Cycle   Event
    ======  ==================================================================================
-   t       ``flit_i`` is written into slot ``wr_ptr_q`` of VC ``flit_i.vc``. The candidates
-           of that VC already see it.
+   t       ``flit_i`` is written into the lowest free slot of its class buffer and linked
+           behind VC ``flit_i.vc``. The candidates of that VC already see it.
    t+1     The flit is at the front if the VC held no other flit, with an age of 0.
-   g       ``sa_grant_i`` names the VC. The pointer, count and front registers advance at the
-           end of the cycle, and the read slot and the credit are registered.
+   g       ``sa_grant_i`` names the VC. The slot registers, the count and the front advance
+           and the front slot is freed at the end of the cycle, and the read slot and the
+           credit are registered.
    g+1     ``rd_flit_o`` carries the flit, ``credit_o`` returns one credit for its VC and
            ``vc_popped_o`` is set for that VC. The next front starts with an age of 0.
    ======  ==================================================================================
 
 A flit can be granted in cycle t+1 at the earliest, so it spends three cycles
 in the router at zero load. A credit sent in cycle g+1 can be spent upstream
-in g+2, and the flit that uses it is written in g+4 at the earliest, three
-cycles after the slot was read. Writing into a full VC violates the credit
-protocol of the interface datasheet (section 3.2) and is caught by an
-assertion.
+in g+2, and the flit that uses it is written in g+4 at the earliest. Writing
+past eight flits of a VC or ten of a class violates the sending rule of the
+interface datasheet (section 3.2) and is caught by an assertion.
 
 4. Selection candidates
 =======================
@@ -107,7 +137,7 @@ given in the table below.
    ============  ==================================  ==================================
    0             Arriving flit of the VC, if any     Arriving flit of the VC, if any
    1             Front entry                         Arriving flit of the VC, if any
-   2 to 5        Front entry                         Entry behind the front
+   2 to 8        Front entry                         Entry behind the front
    ============  ==================================  ==================================
 
 The front registers load the same two records, and the pop of the VC selects
@@ -133,23 +163,43 @@ and stays at 0 while the VC is empty.
 6. Assertions
 =============
 
-The unit checks the rules below in every simulation that includes it. The
-checks marked as shadow use flops that exist only outside synthesis.
+The unit and its class buffers check the rules below in every simulation that
+includes them. The checks marked as shadow use state that exists only outside
+synthesis.
 
-.. table:: Assertions
+.. table:: Assertions of the class buffer
+
+   ================================  ==============================================================
+   Name                              Rule
+   ================================  ==============================================================
+   ``a_push_has_slot``               A write finds a free slot
+   ``a_push_below_depth``            No VC goes past eight flits
+   ``a_pop_nonempty``                A pop names a VC with a front flit
+   ``a_pop_slot_used``               The popped slot is in use
+   ``a_head_used``, ``a_tail_used``  The front and last slots of a VC are in use
+   ``a_second_used``                 The slot behind the front is in use and differs from it
+   ``a_front_matches_count``         The front is valid exactly when the count is nonzero
+   ``a_used_matches_lists``          Slots in use equal the flits held by both VCs (shadow)
+   ``a_used_matches_shadow``         Every slot in use is on exactly one VC's list (shadow)
+   ``a_pop_in_order``                A pop takes the oldest slot of the VC with its attributes
+                                     (shadow)
+   ``a_second_in_order``             The slot behind the front is the second oldest (shadow)
+   ``a_tail_in_order``               The last slot is the newest (shadow)
+   ``a_fronts_apart``                Two VCs never share a front slot (shadow)
+   ================================  ==============================================================
+
+.. table:: Assertions of the input unit
 
    ================================  ==============================================================
    Name                              Rule
    ================================  ==============================================================
    ``a_flit_vc_range``               An arriving flit names a VC below ``NUM_VCS``
    ``a_grant_vc_range``              A switch grant names a VC below ``NUM_VCS``
-   ``a_push_not_full``               No flit arrives for a VC that holds five
-   ``a_no_overwrite``                No write lands in an occupied slot (shadow)
-   ``a_busy_matches_count``          Occupied slots equal the count (shadow)
-   ``a_count_range``                 The count stays within 0 to 5
-   ``a_front_matches_count``         The front is valid exactly when the count is nonzero
-   ``a_empty_matches_count``         ``vc_empty_o`` is set exactly when the count is zero
-   ``a_front_matches_slot``          The front registers equal the flops of the front slot
+   ``a_read_in_order``               The flit read in stage 3 is the oldest of its VC, header and
+                                     payload (shadow)
+   ``a_arrivals_match_count``        Flits held equal flits written less flits read (shadow)
+   ``a_credit_covers_buffer``        Flits held and the credit being returned stay within eight
+                                     (shadow)
    ``a_write_framing``               Flits of a VC arrive as head, body, tail, never head and tail
                                      in one flit (shadow)
    ``a_pop_front_valid``             A flit leaves only from a VC with a front entry
@@ -164,10 +214,15 @@ checks marked as shadow use flops that exist only outside synthesis.
    ``a_credit_vc``                   That credit carries the granted VC
    ``a_credit_only_after_grant``     No credit is sent without a grant in the previous cycle
    ``a_popped_one_hot``              At most one VC reports a departure per cycle
+   ``a_read_class_one_hot``          The stage 3 read selects at most one class buffer
    ================================  ==============================================================
 
 Control inputs and outputs are also checked for unknown values outside reset.
-Cover points record a full VC, a write and a departure on one VC in one
-cycle, and three heads held in one buffer.
+Cover points record a full VC, a full class buffer, a write and a departure on
+one VC in one cycle, and four heads held in one VC.
 
-The unit has no testbench of its own in the project.
+The formal proof of the unit (``dv/formal/fv_input_unit``) shows by
+k-induction, with the upstream keeping to the sending rule, that every flit
+is read out once and in order with its header and payload, that no slot is
+lost or used twice, and that a VC never holds more flits than its upstream has
+outstanding. The unit has no simulation testbench of its own in the project.

@@ -4,9 +4,10 @@ Network Interface (``sw_ni``)
 
 The network interface connects the tile's AXI4-Stream ports to the local port
 of the router. Ingress turns beats into flits one for one, stamps the head and
-sends each flit on credit. Egress buffers ejected flits per VC and streams one
-packet at a time to the master port. A token counter limits injection at hot
-nodes.
+sends each flit under the sending rule. Egress buffers ejected flits in one
+class buffer per class and streams one packet at a time to the master port.
+Both directions carry per-class flow control toward the tile. A token counter
+limits injection at hot nodes.
 
 1. Structure
 ============
@@ -20,8 +21,12 @@ combines the idle flags.
    Module              Function
    ==================  ===============================================================
    sw_ni               Top, idle flag combination
-   sw_ni_ingress       Packetizing, error handling, stamping, credits, state adoption
-   sw_ni_egress        Per-VC buffers, packet arbiter, output stage, credit return
+   sw_ni_ingress       Packetizing, error handling, stamping, sending rule, ingress
+                       space, state adoption
+   sw_ni_egress        Class buffers, packet arbiter with class ready, output stage,
+                       credit return
+   sw_send_rule        Sending rule and free counts (two instances in ingress)
+   sw_class_buf        Class buffer (one per class in egress)
    sw_ni_throttle      Token counter
    sw_route_fn         Route mask of the source router (one instance in ingress)
    ==================  ===============================================================
@@ -33,8 +38,8 @@ combines the idle flags.
 ------------
 
 An accepted beat is held in the accepted-beat register. In the next cycle it
-moves into the flit register that drives ``inj_flit_o`` if its VC has a
-credit, and the route mask is computed on the way. A first beat accepted in
+moves into the flit register that drives ``inj_flit_o`` if the sending rule
+allows a flit on its VC, and the route mask is computed on the way. A first beat accepted in
 cycle c is on ``inj_flit_o`` in cycle c+2. The accepted-beat register is freed
 in the cycle its flit moves on, so a new beat can be accepted in the same
 cycle and one beat per cycle is sustained while credits last.
@@ -53,7 +58,7 @@ being dropped never wait for credits or tokens.
    =======  =================================================  =====================================
 
 The beat register is free when it is empty or when its flit moves on in the
-same cycle, which needs a credit for the packet's VC. TREADY is also gated by
+same cycle, which needs the sending rule to allow a flit on the packet's VC. TREADY is also gated by
 ``rst_ni`` itself, so no beat is taken during reset and one can be taken in
 the first cycle after it.
 
@@ -100,11 +105,24 @@ packet. The fields come from the sources below.
    route_mask  ``sw_route_fn`` evaluated at ``node_coord_i``
    ==========  ===========================================================
 
-The VC is {epoch, class}. One credit counter per VC starts at five, is
-decremented when a flit moves into the flit register and is incremented by
-``inj_credit_i``. A returned credit can be spent from the next cycle.
+The VC is {epoch, class}. One counter per VC holds the flits outstanding
+toward the router. It starts at zero, counts up when a flit moves into the
+flit register and down with ``inj_credit_i``. A ``sw_send_rule`` instance
+turns the counts into the send permission of each VC, so a returned credit
+can be spent from the next cycle.
 
-2.4 State word adoption
+2.4 Ingress space
+-----------------
+
+``space_o[c]`` is the free count of VC {adopted epoch, c}, computed by a
+second ``sw_send_rule`` instance from the counts plus the flit that moves into
+the flit register in this cycle. It is zero unless the state is IDLE and
+TREADY is high. The space therefore depends on registers only, and it follows
+the adopted epoch in the same cycle as the stamp of a first beat. An
+assertion (``a_space_kept``) checks in every simulation that a packet started
+within its space never sees TREADY low before its tail.
+
+2.5 State word adoption
 -----------------------
 
 The adopted mode, L_th and epoch load ``state_i`` in every cycle in which the
@@ -120,12 +138,19 @@ ignored.
 3.1 Buffers and arbiter
 -----------------------
 
-Each VC has a five-entry buffer (``sw_ram_2p``). An entry holds the payload,
-the head and tail bits, and the source and class of a head, so every head
-keeps its own header. A round-robin arbiter picks among the VCs whose front
-entry is a head, and the picked VC is kept until its tail has moved into the
-output stage. The arbiter pointer moves past a VC when that VC starts a
-packet. The first flit of the next packet can move in the cycle after a tail.
+Each class has a class buffer (``sw_class_buf``) of ten slots shared by its
+two epoch VCs, eight slots for one VC when THERMAL_EN = 0, organized as in the
+input unit. A slot holds the payload and the source of its flit (264 bits),
+and the head and tail bits sit in the attribute arrays, so every head keeps
+its own source for TID. TUSER is the class of the VC.
+
+A round-robin arbiter picks among the VCs whose front entry is a head and
+whose class has ``class_ready_i`` high in the cycle of the pick, and the
+picked VC is kept until its tail has moved into the output stage. The arbiter
+pointer moves past a VC when that VC starts a packet. The first flit of the
+next packet can move in the cycle after a tail, which is the earliest cycle
+in which the tail is taken from the output stage. The data of the picked VC
+is read at its front slot in the cycle it moves.
 
 3.2 Output stage and credit
 ---------------------------
@@ -151,12 +176,12 @@ registers only and is registered in the node.
    ========  ==========================================================================
    ingress   Adopted epoch differs from s
    ingress   No packet of set s is in the SEND state or in the accepted-beat register
-   ingress   Every ingress credit counter of a set-s VC is at five
+   ingress   No flit of a set-s VC is outstanding toward the router
    egress    The output stage holds no flit of set s
    ========  ==========================================================================
 
-A flit in the flit register has already taken its credit, so it keeps the
-credit condition low.
+A flit in the flit register is already counted as outstanding, so it keeps
+the condition low.
 
 5. Throttle
 ===========
@@ -190,8 +215,9 @@ debt of 7, which is within the injection bound of the interface datasheet
 ========
 
 During reset TREADY and TVALID are low and ``ej_credit_o`` and
-``inj_flit_o`` carry no valid. After reset every ingress credit counter is at
-five, the egress buffers are empty, the adopted word is Tr_B with L_th = MZ
+``inj_flit_o`` carry no valid, and the ingress space is zero. After reset no
+flit is outstanding, the space of each class is eight, the egress buffers are
+empty, the adopted word is Tr_B with L_th = MZ
 and epoch 0, and the token counter is full.
 
 7. Assertions
@@ -207,13 +233,19 @@ The unit carries the concurrent checks below.
    Slave inputs                  ingress: TVALID known, held and with stable payload until TREADY
                                  (assumptions)
    Master handshake              egress: TVALID held with stable payload until TREADY
-   Ingress credits               ingress: each counter within 0 to 5, no return to a full counter,
-                                 at most five flits per VC outstanding as seen at the ports
+   Ingress credits               ingress: each count within 0 to 8, no credit for a VC with none
+                                 outstanding, a send only when the rule allows, at most eight
+                                 flits per VC outstanding as seen at the ports
+   Ingress space                 ingress: at most eight, zero outside an open boundary and in
+                                 reset, and a packet started within its space is never stalled
    Packet framing                ingress: on ``inj_flit_o`` head and tail alternate per VC, no
                                  one-flit packet, at most eight flits
    Ejected framing               egress: head and tail alternate per VC on ``ej_flit_i``
-   Egress buffers                egress: no write to a full buffer, no pop from an empty one,
-                                 no head at the front of a VC that is streaming
+   Egress buffers                egress: no VC past eight flits, no pop from an empty one, no head
+                                 at the front of a VC that is streaming, and the class buffer
+                                 checks of the input unit datasheet
+   Class ready                   egress: a packet starts only while its class is ready, and the
+                                 class of a head matches its VC
    Egress credit                 egress: one credit per flit moved into the output stage
    TID and TUSER                 egress: constant over a delivered packet
    Throttle                      throttle: counter within -7 to 8

@@ -5,8 +5,10 @@ Router Top, Output Unit, Crossbar and Fabric
 The router (``sw_router``) connects seven input units, the route unit, the VC
 allocator, the switch allocator, seven output units and the crossbar. Port 6
 of every array faces the network interface. The node top (``sw_node``) adds
-the NI, the register block, the temperature filter and, in a THERMAL_EN = 1
-build, the sideband node and the regulation controller. The reference mesh
+the NI and the regulation unit (``sw_regulation``). The regulation unit holds
+the temperature filter, the register block and, in a THERMAL_EN = 1 build,
+the idle flag register, the root compare, the sideband node and the
+regulation controller, and it is laid out as one unit. The reference mesh
 (``sw_mesh``) builds an MX×MY×MZ fabric of nodes.
 
 1. Router top
@@ -27,8 +29,9 @@ that owns it.
    ===================  ===========================================================
    VA request           Front valid, front is a head, no output VC owned, selection
                         valid. The requested port is the selection.
-   SA request, owner    Front valid, output VC owned, and that output VC has a
-                        credit. The requested port is the owned port.
+   SA request, owner    Front valid, output VC owned, and the sending rule allows
+                        a flit on that output VC. The requested port is the owned
+                        port.
    SA request, head     Same as the VA request, marked speculative. The requested
                         port is the selection.
    ===================  ===========================================================
@@ -49,7 +52,7 @@ output VC can be granted again in the next cycle.
 --------------
 
 ``idle_o[s]`` is high when every input VC of epoch set s is empty on all seven
-ports and every output credit counter of set s is at five, the local output
+ports and no output VC of set s has a flit outstanding, the local output
 included. It is combinational from registered state and is registered in the
 node. With NUM_VCS = 2 set 1 has no VCs and its flag is always high.
 
@@ -72,8 +75,11 @@ The router and its output units check the invariants below in simulation.
    owns or is granted in the same cycle
    Input and output grants of the switch        ``sw_router``
    allocator agree
-   Credit counters stay within 0 to 5, and no   ``sw_output_unit`` (a_credit_range,
-   flit is sent on a VC without a credit        a_spend_with_credit, a_refund_below_max)
+   Outstanding counts stay within 0 to 8 and    ``sw_output_unit`` (a_outstanding_depth,
+   cover the flits in stage 3 and on the link,  a_spend_allowed, a_refund_outstanding,
+   and no flit is sent unless the rule allows   a_outstanding_covers_in_flight)
+   Each class keeps to the sending rule         ``sw_send_rule`` (a_within_rule,
+                                                a_vc_depth)
    Crossbar selects are one-hot and every       ``sw_output_unit``, ``sw_xbar``
    input feeds at most one output
    No flit or credit on a link without a        ``sw_mesh`` (a_no_flit_off_edge,
@@ -83,10 +89,14 @@ The router and its output units check the invariants below in simulation.
 2. Output unit
 ==============
 
-One output unit serves each port. It keeps a credit counter and an ownership
-bit per output VC, the stage 3 crossbar select and the link register. The
-counter is reset to five, loses one on a switch grant of its VC and gains one
-on a returning credit of its VC. Both can happen in one cycle. The select is
+One output unit serves each port. It keeps an outstanding count and an
+ownership bit per output VC, the stage 3 crossbar select and the link
+register. The count is reset to zero, gains one on a switch grant of its VC
+and loses one on a returning credit of its VC. Both can happen in one cycle.
+A ``sw_send_rule`` instance applies the sending rule of the interface
+datasheet (section 3.2) to the next counts, so the send permission and the
+free count of every VC are registers. The free count, at most eight, is what
+output selection compares. The select is
 registered at the switch grant as a one-hot input mask and drives the
 crossbar in the next cycle. ``flit_o`` comes straight from the link register,
 whose valid, VC and header are reset and whose payload is loaded only with a
@@ -110,9 +120,9 @@ The ports are listed in the following table.
    xb_flit_i       in   sw_flit_t                          Crossed flit with the next route mask
    flit_o          out  sw_flit_t                          Link register
    free_o          out  [NUM_VCS-1:0]                      Output VC owned by no packet (registered)
-   credit_ok_o     out  [NUM_VCS-1:0]                      Credit counter above zero (registered)
-   credit_full_o   out  [NUM_VCS-1:0]                      Credit counter at five (registered)
-   credits_o       out  [NUM_VCS-1:0][CREDIT_W-1:0]        Credit counters (registered)
+   credit_ok_o     out  [NUM_VCS-1:0]                      The rule allows a flit on VC v (registered)
+   vc_idle_o       out  [NUM_VCS-1:0]                      No flit of VC v outstanding (registered)
+   free_count_o    out  [NUM_VCS-1:0][CREDIT_W-1:0]        Free counts, 0 to 8 (registered)
    ==============  ===  =================================  ================================================
 
 The link VC is taken from the registered grant, and the VC and valid of the
