@@ -1,0 +1,341 @@
+// ============================================================================
+// sw_axi_port.sv : packet injection and ejection at the node port
+// ============================================================================
+
+`include "sw_assert.svh"
+
+module sw_axi_port
+  import sw_pkg::*;
+  import sw_axi_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Node ingress
+    output logic                                node_tx_tvalid_o,
+    input  logic                                node_tx_tready_i,
+    output logic [ AXI_DATA_W-1:0]              node_tx_tdata_o,
+    output logic                                node_tx_tlast_o,
+    output logic [    COORD_W-1:0]              node_tx_tdest_o,
+    output logic                                node_tx_tuser_o,
+    input  logic [NUM_CLASSES-1:0][SPACE_W-1:0] node_tx_space_i,
+
+    // Node egress
+    input  logic                   node_rx_tvalid_i,
+    output logic                   node_rx_tready_o,
+    input  logic [ AXI_DATA_W-1:0] node_rx_tdata_i,
+    input  logic                   node_rx_tlast_i,
+    input  logic [    COORD_W-1:0] node_rx_tid_i,
+    input  logic                   node_rx_tuser_i,
+    output logic [NUM_CLASSES-1:0] node_rx_class_ready_o,
+
+    // Request packets of the read and write paths
+    input  logic                         rd_req_valid_i,
+    output logic                         rd_req_ready_o,
+    input  sw_axi_beat_t                 rd_req_beat_i,
+    input  logic         [PKT_LEN_W-1:0] rd_req_len_i,
+    input  logic                         wr_req_valid_i,
+    output logic                         wr_req_ready_o,
+    input  sw_axi_beat_t                 wr_req_beat_i,
+    input  logic         [PKT_LEN_W-1:0] wr_req_len_i,
+
+    // Response packets of the completer
+    input  logic                         cpl_rsp_valid_i,
+    output logic                         cpl_rsp_ready_o,
+    input  sw_axi_beat_t                 cpl_rsp_beat_i,
+    input  logic         [PKT_LEN_W-1:0] cpl_rsp_len_i,
+
+    // Ejected beats
+    output logic         rd_rsp_valid_o,
+    output sw_axi_beat_t rd_rsp_beat_o,
+    output logic         wr_rsp_valid_o,
+    output sw_axi_beat_t wr_rsp_beat_o,
+    output logic         cpl_req_valid_o,
+    output sw_axi_beat_t cpl_req_beat_o,
+    input  logic         cpl_class0_ready_i
+);
+
+  // --------------------------------------------------------------------------
+  // Sources
+  // --------------------------------------------------------------------------
+  localparam int unsigned NUM_SOURCES = 3;
+  localparam int unsigned SOURCE_W = 2;
+  localparam int unsigned SOURCE_SLOTS = 2 ** SOURCE_W;
+
+  typedef enum logic [SOURCE_W-1:0] {
+    SRC_RD  = 2'd0,
+    SRC_WR  = 2'd1,
+    SRC_CPL = 2'd2
+  } sw_axi_source_e;
+
+  // The arrays span every value of a source index, and the slot that names
+  // no source is tied off.
+  logic         [SOURCE_SLOTS-1:0]                valid;
+  sw_axi_beat_t [SOURCE_SLOTS-1:0]                beat;
+  logic         [SOURCE_SLOTS-1:0][PKT_LEN_W-1:0] len;
+  logic         [SOURCE_SLOTS-1:0]                admissible;
+
+  assign valid[SOURCE_SLOTS-1]      = 1'b0;
+  assign beat[SOURCE_SLOTS-1]       = '0;
+  assign len[SOURCE_SLOTS-1]        = '0;
+  assign admissible[SOURCE_SLOTS-1] = 1'b0;
+
+  assign valid[SRC_RD]              = rd_req_valid_i;
+  assign valid[SRC_WR]              = wr_req_valid_i;
+  assign valid[SRC_CPL]             = cpl_rsp_valid_i;
+  assign beat[SRC_RD]               = rd_req_beat_i;
+  assign beat[SRC_WR]               = wr_req_beat_i;
+  assign beat[SRC_CPL]              = cpl_rsp_beat_i;
+  assign len[SRC_RD]                = rd_req_len_i;
+  assign len[SRC_WR]                = wr_req_len_i;
+  assign len[SRC_CPL]               = cpl_rsp_len_i;
+
+  // The two request sources take turns, kept apart from the round-robin
+  // pointer, so a long packet that waits for room is passed by at most one
+  // packet of the other request source.
+  sw_axi_source_e first_q;
+  sw_axi_source_e first_d;
+  logic           wr_turn_q;
+  logic           wr_turn_d;
+  logic           rd_turn;
+  logic           wr_turn;
+
+  assign rd_turn             = rd_req_valid_i && (!wr_req_valid_i || !wr_turn_q);
+  assign wr_turn             = wr_req_valid_i && (!rd_req_valid_i || wr_turn_q);
+
+  // Requests start only into room for the whole packet, responses on any room
+  assign admissible[SRC_RD]  = rd_turn && (node_tx_space_i[CLASS_REQ] >= rd_req_len_i);
+  assign admissible[SRC_WR]  = wr_turn && (node_tx_space_i[CLASS_REQ] >= wr_req_len_i);
+  assign admissible[SRC_CPL] = cpl_rsp_valid_i && (node_tx_space_i[CLASS_RSP] != '0);
+
+  // --------------------------------------------------------------------------
+  // Round-robin pick among admissible sources
+  // --------------------------------------------------------------------------
+  function automatic sw_axi_source_e next_source(sw_axi_source_e source);
+    return (source == SRC_CPL) ? SRC_RD : sw_axi_source_e'(source + 2'd1);
+  endfunction
+
+  sw_axi_source_e candidate;
+  sw_axi_source_e pick;
+  logic           pick_valid;
+
+  always_comb begin
+    pick       = SRC_RD;
+    pick_valid = 1'b0;
+    candidate  = first_q;
+    for (int step = 0; step < NUM_SOURCES; step++) begin
+      if (!pick_valid && admissible[candidate]) begin
+        pick       = candidate;
+        pick_valid = 1'b1;
+      end
+      candidate = next_source(candidate);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Packet lock
+  // --------------------------------------------------------------------------
+  // The owner is locked from the first cycle its head is presented, so a head
+  // that waits for TREADY stays valid and stable as AXI4-Stream requires.
+  logic           locked_q;
+  logic           locked_d;
+  sw_axi_source_e owner_q;
+  sw_axi_source_e owner_d;
+  sw_axi_source_e owner;
+  logic           tx_valid;
+  logic           tx_fire;
+  logic           tx_done;
+
+  assign owner    = locked_q ? owner_q : pick;
+  assign tx_valid = locked_q ? valid[owner_q] : pick_valid;
+  assign tx_fire  = tx_valid && node_tx_tready_i;
+  assign tx_done  = tx_fire && beat[owner].last;
+
+  always_comb begin
+    locked_d  = locked_q;
+    owner_d   = owner_q;
+    first_d   = first_q;
+    wr_turn_d = wr_turn_q;
+    if (tx_done) begin
+      locked_d = 1'b0;
+      first_d  = next_source(owner);
+      if (owner == SRC_RD) begin
+        wr_turn_d = 1'b1;
+      end else if (owner == SRC_WR) begin
+        wr_turn_d = 1'b0;
+      end
+    end else if (tx_valid) begin
+      locked_d = 1'b1;
+      owner_d  = owner;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      locked_q  <= 1'b0;
+      owner_q   <= SRC_RD;
+      first_q   <= SRC_RD;
+      wr_turn_q <= 1'b0;
+    end else begin
+      locked_q  <= locked_d;
+      owner_q   <= owner_d;
+      first_q   <= first_d;
+      wr_turn_q <= wr_turn_d;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Node ingress
+  // --------------------------------------------------------------------------
+  // The space arrives late from the node, so the beat multiplexer is split.
+  // The request beat is chosen from registered state alone, because the two
+  // request sources never hold the turn together, and the space only decides
+  // between that beat and the response beat. Outside a pick the beat is not
+  // valid and its value is free.
+  sw_axi_source_e request_source;
+  sw_axi_beat_t   request_beat;
+  logic           pick_cpl;
+  logic           use_cpl;
+
+  always_comb begin
+    if (locked_q) begin
+      request_source = (owner_q == SRC_WR) ? SRC_WR : SRC_RD;
+    end else begin
+      request_source = wr_turn ? SRC_WR : SRC_RD;
+    end
+  end
+
+  assign request_beat = beat[request_source];
+
+  always_comb begin
+    unique case (first_q)
+      SRC_RD:  pick_cpl = admissible[SRC_CPL] && !admissible[SRC_RD] && !admissible[SRC_WR];
+      SRC_WR:  pick_cpl = admissible[SRC_CPL] && !admissible[SRC_WR];
+      default: pick_cpl = admissible[SRC_CPL];
+    endcase
+  end
+
+  assign use_cpl = locked_q ? (owner_q == SRC_CPL) : pick_cpl;
+
+  assign node_tx_tvalid_o = tx_valid;
+  assign node_tx_tdata_o = use_cpl ? beat[SRC_CPL].data : request_beat.data;
+  assign node_tx_tlast_o = use_cpl ? beat[SRC_CPL].last : request_beat.last;
+  assign node_tx_tdest_o = use_cpl ? beat[SRC_CPL].node : request_beat.node;
+  assign node_tx_tuser_o = use_cpl ? beat[SRC_CPL].msg_class : request_beat.msg_class;
+
+  assign rd_req_ready_o = node_tx_tready_i && tx_valid && (owner == SRC_RD);
+  assign wr_req_ready_o = node_tx_tready_i && tx_valid && (owner == SRC_WR);
+  assign cpl_rsp_ready_o = node_tx_tready_i && tx_valid && (owner == SRC_CPL);
+
+  // --------------------------------------------------------------------------
+  // Egress readiness
+  // --------------------------------------------------------------------------
+  // The readies follow the reset net, so they are low for exactly the time
+  // the block is in reset and high from the first cycle out of it.
+  assign node_rx_tready_o = rst_ni;
+  assign node_rx_class_ready_o[CLASS_REQ] = rst_ni && cpl_class0_ready_i;
+  assign node_rx_class_ready_o[CLASS_RSP] = rst_ni;
+
+  // --------------------------------------------------------------------------
+  // Ejection steering
+  // --------------------------------------------------------------------------
+  // The sink is chosen on the header beat from the class and the kind, and
+  // held until the last beat.
+  typedef enum logic [1:0] {
+    SINK_RD  = 2'd0,
+    SINK_WR  = 2'd1,
+    SINK_CPL = 2'd2
+  } sw_axi_sink_e;
+
+  logic         rx_fire;
+  logic         in_packet_q;
+  sw_axi_sink_e sink_q;
+  sw_axi_sink_e head_sink;
+  sw_axi_sink_e sink;
+  sw_axi_kind_e head_kind;
+  sw_axi_beat_t rx_beat;
+
+  assign rx_fire   = node_rx_tvalid_i && node_rx_tready_o;
+  assign head_kind = sw_axi_kind_e'(node_rx_tdata_i[1:0]);
+
+  always_comb begin
+    if (node_rx_tuser_i == CLASS_REQ) begin
+      head_sink = SINK_CPL;
+    end else if (head_kind == KIND_WR_RSP) begin
+      head_sink = SINK_WR;
+    end else begin
+      head_sink = SINK_RD;
+    end
+  end
+
+  assign sink = in_packet_q ? sink_q : head_sink;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_packet_q <= 1'b0;
+      sink_q      <= SINK_RD;
+    end else if (rx_fire) begin
+      in_packet_q <= !node_rx_tlast_i;
+      sink_q      <= sink;
+    end
+  end
+
+  always_comb begin
+    rx_beat           = '0;
+    rx_beat.data      = node_rx_tdata_i;
+    rx_beat.last      = node_rx_tlast_i;
+    rx_beat.node      = sw_coord_t'(node_rx_tid_i);
+    rx_beat.msg_class = node_rx_tuser_i;
+  end
+
+  assign rd_rsp_valid_o  = rx_fire && (sink == SINK_RD);
+  assign wr_rsp_valid_o  = rx_fire && (sink == SINK_WR);
+  assign cpl_req_valid_o = rx_fire && (sink == SINK_CPL);
+  assign rd_rsp_beat_o   = rx_beat;
+  assign wr_rsp_beat_o   = rx_beat;
+  assign cpl_req_beat_o  = rx_beat;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+  // Source classes and packet lengths
+  `SW_ASSERT(a_rd_req_class, rd_req_valid_i |-> rd_req_beat_i.msg_class == CLASS_REQ)
+  `SW_ASSERT(a_wr_req_class, wr_req_valid_i |-> wr_req_beat_i.msg_class == CLASS_REQ)
+  `SW_ASSERT(a_cpl_rsp_class, cpl_rsp_valid_i |-> cpl_rsp_beat_i.msg_class == CLASS_RSP)
+  `SW_ASSERT(
+      a_len_range,
+      tx_valid |-> len[owner] >= PKT_LEN_W'(PKT_MIN_FLITS) && len[owner] <= PKT_LEN_W'(PKT_MAX_FLITS))
+
+  // Node ingress handshake and no bubble inside a packet
+  `SW_ASSERT_HANDSHAKE(a_tx_handshake, node_tx_tvalid_o, node_tx_tready_i, {
+                       node_tx_tdata_o, node_tx_tlast_o, node_tx_tdest_o, node_tx_tuser_o})
+  `SW_ASSERT(a_tx_no_bubble, locked_q |-> node_tx_tvalid_o)
+  `SW_ASSERT(a_tx_owner_stable, locked_q |-> owner == owner_q)
+  `SW_ASSERT(a_tx_split_mux,
+             tx_valid |-> use_cpl == (owner == SRC_CPL) && (use_cpl || request_source == owner))
+
+  // A request head is offered only into room for its whole packet
+  `SW_ASSERT(
+      a_tx_req_head_fits,
+      !locked_q && node_tx_tvalid_o && node_tx_tuser_o == CLASS_REQ |-> node_tx_space_i[CLASS_REQ] >= len[owner])
+  `SW_ASSERT(
+      a_tx_rsp_head_room,
+      !locked_q && node_tx_tvalid_o && node_tx_tuser_o == CLASS_RSP |-> node_tx_space_i[CLASS_RSP] != '0)
+
+  // Egress: beats steered to exactly one sink, classes held over a packet
+  `SW_ASSERT(a_rx_one_sink, $onehot0({rd_rsp_valid_o, wr_rsp_valid_o, cpl_req_valid_o}))
+  `SW_ASSERT(
+      a_rx_class_held,
+      rx_fire && in_packet_q |-> node_rx_tuser_i == (sink_q == SINK_CPL ? CLASS_REQ : CLASS_RSP))
+  `SW_ASSERT_KNOWN(a_tx_known, {node_tx_tvalid_o, node_rx_tready_o, node_rx_class_ready_o})
+
+  `SW_COVER(c_tx_head_waits, !locked_q && node_tx_tvalid_o && !node_tx_tready_i)
+  `SW_COVER(c_rsp_passes_blocked_req,
+            valid[SRC_RD] && !admissible[SRC_RD] && tx_fire && owner == SRC_CPL && !locked_q)
+  `SW_COVER(c_all_sources_wait, &valid[NUM_SOURCES-1:0] && !locked_q)
+  `SW_COVER(
+      c_request_holds_turn,
+      wr_turn && rd_req_valid_i && !admissible[SRC_WR] && node_tx_space_i[CLASS_REQ] >= rd_req_len_i)
+
+endmodule
+
