@@ -220,23 +220,38 @@ module sw_axi_cpl
   // --------------------------------------------------------------------------
   // Computed from the state after this cycle's beat and releases, so the
   // registered ready describes the state of the cycle in which it is seen.
-  logic [       USED_W-1:0] used_count_d;
-  logic [STAGE_COUNT_W-1:0] stage_free_d;
-  logic                     w_fire;
-  logic                     class0_ready_q;
+  // The head beat arrives late from the node, so the ready is prepared for
+  // both outcomes of the take from the room left by everything else, and the
+  // take only selects.
+  localparam int unsigned SPARE_W = ((STAGE_COUNT_W > USED_W) ? STAGE_COUNT_W : USED_W) + 2;
 
-  assign w_fire       = m_axi_wvalid_o && m_axi_wready_i;
-  assign used_count_d = used_count_q + USED_W'(head_take) - USED_W'(free_valid);
+  logic        [STAGE_COUNT_W-1:0] stage_free_d;
+  logic                            w_fire;
+  logic                            class0_ready_q;
+  logic                            class0_ready_d;
+  logic signed [      SPARE_W-1:0] entries_spare;
+  logic signed [      SPARE_W-1:0] stage_spare;
+  logic                            ready_if_kept;
+  logic                            ready_if_taken;
+
+  assign w_fire = m_axi_wvalid_o && m_axi_wready_i;
   assign stage_free_d = stage_free_q - (head_take ? stage_need : '0) + STAGE_COUNT_W'(w_fire);
+
+  assign entries_spare = SPARE_W'(CPL_ENTRIES - READY_PACKETS) - SPARE_W'(used_count_q) +
+      SPARE_W'(free_valid);
+  assign stage_spare = SPARE_W'(stage_free_q) + SPARE_W'(w_fire) -
+      SPARE_W'(READY_PACKETS * WR_PART_BEATS);
+  assign ready_if_kept = (entries_spare >= 0) && (stage_spare >= 0);
+  assign ready_if_taken = (entries_spare >= 1) && (stage_spare >= $signed(SPARE_W'(stage_need)));
+  assign class0_ready_d = head_take ? ready_if_taken : ready_if_kept;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_free_q   <= STAGE_COUNT_W'(STAGE_BEATS);
       class0_ready_q <= 1'b0;
     end else begin
-      stage_free_q <= stage_free_d;
-      class0_ready_q <= (int'(used_count_d) + READY_PACKETS <= CPL_ENTRIES) &&
-          (int'(stage_free_d) >= READY_PACKETS * WR_PART_BEATS);
+      stage_free_q   <= stage_free_d;
+      class0_ready_q <= class0_ready_d;
     end
   end
 

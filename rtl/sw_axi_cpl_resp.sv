@@ -110,38 +110,43 @@ module sw_axi_cpl_resp
   // Completed entries, in completion order
   // --------------------------------------------------------------------------
   logic [    CPL_ID_W-1:0] done_q        [CPL_ENTRIES];
-  logic [  DONE_PTR_W-1:0] done_wr_ptr_q;
-  logic [  DONE_PTR_W-1:0] done_rd_ptr_q;
-  logic [DONE_COUNT_W-1:0] done_count_q;
+  logic [    DONE_PTR_W:0] done_wr_ptr_q;
+  logic [    DONE_PTR_W:0] done_rd_ptr_q;
+  logic [  DONE_PTR_W-1:0] done_wr_slot;
+  logic [  DONE_PTR_W-1:0] done_rd_slot;
+  logic [DONE_COUNT_W-1:0] done_count;
   logic                    done_valid;
   logic [    CPL_ID_W-1:0] done_entry;
   logic [     ENTRY_W-1:0] done_index;
   logic                    start;
 
-  assign done_valid = (done_count_q != '0);
-  assign done_entry = done_q[done_rd_ptr_q];
-  assign done_index = done_entry[ENTRY_W-1:0];
+  // The pointers carry a wrap bit instead of a count beside them, because
+  // start follows the node's ready late in the cycle and may only step the
+  // read pointer.
+  assign done_wr_slot = done_wr_ptr_q[DONE_PTR_W-1:0];
+  assign done_rd_slot = done_rd_ptr_q[DONE_PTR_W-1:0];
+  assign done_count   = DONE_COUNT_W'(done_wr_ptr_q - done_rd_ptr_q);
+  assign done_valid   = (done_wr_ptr_q != done_rd_ptr_q);
+  assign done_entry   = done_q[done_rd_slot];
+  assign done_index   = done_entry[ENTRY_W-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       done_wr_ptr_q <= '0;
       done_rd_ptr_q <= '0;
-      done_count_q  <= '0;
     end else begin
-      done_wr_ptr_q <= done_wr_ptr_q + DONE_PTR_W'(r_done_o) + DONE_PTR_W'(b_fire_i);
-      done_rd_ptr_q <= done_rd_ptr_q + DONE_PTR_W'(start);
-      done_count_q  <= done_count_q + DONE_COUNT_W'(r_done_o) + DONE_COUNT_W'(b_fire_i) -
-          DONE_COUNT_W'(start);
+      done_wr_ptr_q <= done_wr_ptr_q + (DONE_PTR_W + 1)'(r_done_o) + (DONE_PTR_W + 1)'(b_fire_i);
+      done_rd_ptr_q <= done_rd_ptr_q + (DONE_PTR_W + 1)'(start);
     end
   end
 
   // An R completion and a B in one cycle take two slots, R first
   always_ff @(posedge clk_i) begin
     if (r_done_o) begin
-      done_q[done_wr_ptr_q] <= r_id_i;
+      done_q[done_wr_slot] <= r_id_i;
     end
     if (b_fire_i) begin
-      done_q[done_wr_ptr_q+DONE_PTR_W'(r_done_o)] <= b_id_i;
+      done_q[done_wr_slot+DONE_PTR_W'(r_done_o)] <= b_id_i;
     end
   end
 
@@ -277,6 +282,6 @@ module sw_axi_cpl_resp
   `SW_ASSERT(a_prefetch_ready, take && !cur_write_q |-> prefetch_q)
   `SW_ASSERT(a_start_clean, start |-> !prefetch_q && rd_left_q == '0)
   `SW_ASSERT(a_r_beat_range, r_fire_i |-> int'(r_beat) < RD_PART_BEATS)
-  `SW_ASSERT(a_done_room, int'(done_count_q) <= CPL_ENTRIES)
+  `SW_ASSERT(a_done_room, int'(done_count) <= CPL_ENTRIES)
 
 endmodule
