@@ -18,18 +18,19 @@ PARAMS_nonminimal_off := -GNONMINIMAL_EN=0
 include tools/flow.mk
 include syn/asap7.mk
 
-.PHONY: all ci lint elab test perf coverage formal synth pnr gls model mutants mutants-ci clean help
+.PHONY: all ci lint elab test perf coverage formal synth synth-axi pnr gls model mutants mutants-ci clean help
 
 all: lint test elab
 
 help:
-	@echo "make lint     Verilator -Wall and slang on every shipped build"
-	@echo "make elab     synthesis-tool elaboration checks on every shipped build"
+	@echo "make lint     Verilator -Wall and slang on every shipped build and the AXI5 NI"
+	@echo "make elab     synthesis-tool elaboration checks on every shipped build and the AXI5 NI"
 	@echo "make test     regression; TEST=name MESH=XxYxZ SEED=n SIM=... for one test"
 	@echo "make perf     saturation breakdown, load sweep and Th_B saturation on 4x4x4"
 	@echo "make coverage line, branch and cover-point coverage under Verilator"
 	@echo "make formal   SymbiYosys proofs of the units at small sizes"
 	@echo "make synth    synthesis and timing of the full-size node"
+	@echo "make synth-axi synthesis and timing of the AXI5 network interface"
 	@echo "make pnr      layout unit by unit, layout summary and netlist equivalence"
 	@echo "make gls      gate-level test and reset from X of the synthesized node"
 	@echo "make model    Murphi models of the drain barrier"
@@ -38,39 +39,57 @@ help:
 # ----------------------------------------------------------------------------
 # Lint
 # ----------------------------------------------------------------------------
-LINT_STAMPS := $(foreach b,$(BUILDS),$(BUILD)/lint/$(b).node.ok $(BUILD)/lint/$(b).mesh.ok)
+# $(call lint_run,LOG_PREFIX,TOP,ARGS,FILES): Verilator -Wall, then slang. A
+# finding fails by its log line, so Verilator runs without -Wfatal. A run that
+# is missing, crashes or exits non-zero fails as well, and so does a log that
+# lacks the tool's closing line.
+define lint_run
+verilator --lint-only -Wall -Wno-fatal --top-module $(2) $(3) rtl/lint/verilator.vlt $(4) \
+  > $(1).verilator.log 2>&1 \
+  || { tail -40 $(1).verilator.log; echo "lint: Verilator failed on $(2)"; exit 1; }
+@grep -q 'V e r i l a t i o n   R e p o r t' $(1).verilator.log \
+  || { echo "lint: Verilator did not finish on $(2)"; exit 1; }
+@if grep -E '^%(Warning|Error)' $(1).verilator.log; then \
+  echo "lint: Verilator findings on $(2)"; exit 1; fi
+slang --top $(2) $(3) $(4) > $(1).slang.log 2>&1 \
+  || { cat $(1).slang.log; echo "lint: slang failed on $(2)"; exit 1; }
+@grep -q '^Build succeeded' $(1).slang.log \
+  || { echo "lint: slang did not finish on $(2)"; exit 1; }
+@if grep -E '(warning|error):' $(1).slang.log; then \
+  echo "lint: slang findings on $(2)"; exit 1; fi
+endef
+
+# The network interface is linted with the simulation model of its register-file
+# macro and elaborated with the macro as a black box
+AXI_NI_FILES := rtl/sw_axi_ni.f
+AXI_RF_MODEL := dv/models/fakeregfile_128x64.sv
+AXI_RF_MACRO := fakeregfile_128x64
+
+LINT_STAMPS := $(foreach b,$(BUILDS),$(BUILD)/lint/$(b).node.ok $(BUILD)/lint/$(b).mesh.ok) \
+  $(BUILD)/lint/axi_ni.ok
 
 lint: $(LINT_STAMPS)
 	@echo "lint: all builds clean"
 
 $(BUILD)/lint/%.node.ok: FORCE
 	@mkdir -p $(@D)
-	verilator --lint-only -Wall -Wno-fatal --top-module sw_node $(PARAMS_$*) \
-	  rtl/lint/verilator.vlt -f $(NODE_FILES) > $(@D)/$*.node.verilator.log 2>&1 || true
-	@if grep -E '^%(Warning|Error)' $(@D)/$*.node.verilator.log; then \
-	  echo "lint: Verilator findings in build $* (sw_node)"; exit 1; fi
-	slang --top sw_node $(PARAMS_$*) -f $(NODE_FILES) > $(@D)/$*.node.slang.log 2>&1 \
-	  || { cat $(@D)/$*.node.slang.log; exit 1; }
-	@if grep -E '(warning|error):' $(@D)/$*.node.slang.log; then \
-	  echo "lint: slang findings in build $* (sw_node)"; exit 1; fi
+	$(call lint_run,$(@D)/$*.node,sw_node,$(PARAMS_$*),-f $(NODE_FILES))
 	@touch $@
 
 $(BUILD)/lint/%.mesh.ok: FORCE
 	@mkdir -p $(@D)
-	verilator --lint-only -Wall -Wno-fatal --top-module sw_mesh -GMX=2 -GMY=2 -GMZ=2 $(PARAMS_$*) \
-	  rtl/lint/verilator.vlt -f $(MESH_FILES) > $(@D)/$*.mesh.verilator.log 2>&1 || true
-	@if grep -E '^%(Warning|Error)' $(@D)/$*.mesh.verilator.log; then \
-	  echo "lint: Verilator findings in build $* (sw_mesh)"; exit 1; fi
-	slang --top sw_mesh -GMX=2 -GMY=2 -GMZ=2 $(PARAMS_$*) -f $(MESH_FILES) \
-	  > $(@D)/$*.mesh.slang.log 2>&1 || { cat $(@D)/$*.mesh.slang.log; exit 1; }
-	@if grep -E '(warning|error):' $(@D)/$*.mesh.slang.log; then \
-	  echo "lint: slang findings in build $* (sw_mesh)"; exit 1; fi
+	$(call lint_run,$(@D)/$*.mesh,sw_mesh,-GMX=2 -GMY=2 -GMZ=2 $(PARAMS_$*),-f $(MESH_FILES))
+	@touch $@
+
+$(BUILD)/lint/axi_ni.ok: FORCE
+	@mkdir -p $(@D)
+	$(call lint_run,$(@D)/axi_ni,sw_axi_ni,,-f $(AXI_NI_FILES) $(AXI_RF_MODEL))
 	@touch $@
 
 # ----------------------------------------------------------------------------
 # Elaboration checks: latches, loops, undriven and multiply driven nets
 # ----------------------------------------------------------------------------
-ELAB_STAMPS := $(foreach b,$(BUILDS),$(BUILD)/elab/$(b).ok)
+ELAB_STAMPS := $(foreach b,$(BUILDS),$(BUILD)/elab/$(b).ok) $(BUILD)/elab/axi_ni.ok
 
 elab: $(ELAB_STAMPS)
 	@echo "elab: all builds clean"
@@ -79,6 +98,12 @@ $(BUILD)/elab/%.ok: FORCE
 	@mkdir -p $(@D)
 	$(SYNTH_LINT) --top sw_node $(PARAMS_$*) -f $(NODE_FILES) > $(@D)/$*.log 2>&1 \
 	  || { tail -40 $(@D)/$*.log; echo "elab: build $* refused"; exit 1; }
+	@touch $@
+
+$(BUILD)/elab/axi_ni.ok: FORCE
+	@mkdir -p $(@D)
+	$(SYNTH_LINT) --top sw_axi_ni $(call synth_macro,$(AXI_RF_MACRO),$(AXI_RF_MODEL)) -f $(AXI_NI_FILES) \
+	  > $(@D)/axi_ni.log 2>&1 || { tail -40 $(@D)/axi_ni.log; echo "elab: sw_axi_ni refused"; exit 1; }
 	@touch $@
 
 # ----------------------------------------------------------------------------
@@ -114,6 +139,21 @@ synth:
 	@if grep -E '$(SYNTH_SDC_REFUSED)' $(BUILD)/synth/sw_node.log; then \
 	  echo "synth: a constraint was not applied"; exit 1; fi
 	$(SYNTH_SUMMARY) $(BUILD)/synth/sw_node | tee $(BUILD)/synth/summary.txt
+
+# The network interface at its default parameters, with the twelve
+# register-file macros of its data buffers taken from their liberty
+AXI_NI_SDC    := syn/sw_axi_ni.sdc
+AXI_NI_MACROS := 12
+
+synth-axi:
+	@mkdir -p $(BUILD)/synth
+	$(SYNTH_RUN) sw_axi_ni $(AXI_NI_FILES) $(AXI_NI_SDC) $(BUILD)/synth/sw_axi_ni \
+	  $(call synth_libs,$(ASAP7_SS_LIBS),$(ASAP7_RF_LIB)) \
+	  > $(BUILD)/synth/sw_axi_ni.log 2>&1 || { tail -20 $(BUILD)/synth/sw_axi_ni.log; exit 1; }
+	@if grep -E '$(SYNTH_SDC_REFUSED)' $(BUILD)/synth/sw_axi_ni.log; then \
+	  echo "synth-axi: a constraint was not applied"; exit 1; fi
+	$(SYNTH_SUMMARY) --macros $(AXI_NI_MACROS) $(BUILD)/synth/sw_axi_ni \
+	  | tee $(BUILD)/synth/axi_ni_summary.txt
 
 # ----------------------------------------------------------------------------
 # Layout, equivalence and gate-level simulation (outside CI)
