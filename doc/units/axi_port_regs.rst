@@ -1,0 +1,150 @@
+===================================================================
+AXI5 NI port and registers (``sw_axi_port``, ``sw_axi_regs``)
+===================================================================
+
+``sw_axi_port`` joins the three packet sources of the AXI5 network interface
+to the node's ingress and steers the node's egress to the three sinks.
+``sw_axi_regs`` is the interface's APB register block. Both are small and
+hold no storage beyond a few control registers. The top ``sw_axi_ni`` only
+connects them with the read path, the write path and the completer.
+
+1. Structure
+============
+
+The units are split into the modules below.
+
+.. table:: Modules
+
+   ===============  ===============================================================
+   Module           Function
+   ===============  ===============================================================
+   sw_axi_ni        Top, parameter checks, connections
+   sw_axi_port      Injection arbiter and packet lock, ejection steering, readies
+   sw_axi_regs      APB decode, status, counters, first error capture, interrupt
+   sw_axi_reg_pkg   Register offsets and field layouts
+   ===============  ===============================================================
+
+2. Injection
+============
+
+2.1 Admission and pick
+----------------------
+
+A source is admissible in cycle t under the rules of the block datasheet
+(section 8.1). The space is compared with the source's ``*_len_i`` in the
+cycle in which the head is offered, because the node's space can be higher
+one cycle earlier than in the cycle of the start. The class 0 turn is the register
+``wr_turn_q``, set when a read request packet ends and cleared when a write
+request packet ends. While both class 0 sources have a packet, the one off its
+turn is not admissible.
+
+The round-robin pointer ``first_q`` names the source with the highest
+priority. The pick searches from it in the order read, write, completer. When
+a packet's last beat is accepted, the pointer moves to the source after the
+one that sent it. A source that stays admissible is therefore picked after at
+most two packets of other sources.
+
+2.2 Packet lock
+---------------
+
+The pick and the multiplexer of beat, TDEST and TUSER are combinational. In
+the first cycle in which a head is offered, the owner is stored in
+``owner_q`` and ``locked_q`` is set, so a head that waits for TREADY stays
+offered with the same beat. The lock is cleared when the beat with
+``last`` is accepted. While locked, TVALID is the owner's valid, which the
+source holds high to its last beat. The ready of a source is TREADY while it
+owns the port.
+
+The source arrays have four slots for the two-bit source index, and the fourth
+slot is tied off so that no read of them passes the end.
+
+3. Ejection
+===========
+
+A register ``in_packet_q`` is set by every accepted beat without TLAST and
+cleared by a beat with TLAST. Outside a packet the sink is chosen from TUSER
+and bits 1:0 of TDATA, and inside one from ``sink_q``, which holds the sink
+of the header. The valid of a sink is the egress handshake of a beat for that
+sink. The beat carries TDATA, TLAST, TID as the node and TUSER as the class to
+all three sinks.
+
+``node_rx_tready_o`` and class 1 ready are the reset net itself, so they are
+low for exactly the time the block is in reset. Class 0 ready is the
+completer's register ANDed with the reset net.
+
+4. Registers
+============
+
+The block follows the APB conventions of the node's register block. In the
+setup phase it decodes the address, forms the read data and the error flag,
+and registers both, so PRDATA and PSLVERR are valid in the access phase with
+no wait state. PREADY is the reset net. A write takes effect in the access
+phase when a setup phase preceded it and its error flag is clear.
+
+Every error report is an ``sw_axi_err_t`` with a valid bit. The reports are
+counted per kind in each cycle (up to four at once), and each counter adds the
+count with saturation at 0xFFFF. The first error capture holds one
+``sw_axi_err_t`` and takes the first valid report of the cycle in the order
+read request, write request, read response, write response while its valid
+bit is clear. A write to ERR_STATUS that leaves all bits clear sets the
+capture to zero, which clears its valid bit and arms it. The interrupt is a
+register of OR(ERR_STATUS AND IRQ_ENABLE) taken from the next values of both,
+so irq_o equals that expression of the current register values in every
+cycle.
+
+5. Reset
+========
+
+Every control register is reset: the lock, the owner, the round-robin pointer,
+the class 0 turn, the ejection state, the register contents, the capture and the APB flags.
+While ``rst_ni`` is low, TVALID toward the node and every ready toward the
+node are low, and so is PREADY.
+
+6. Assertions
+=============
+
+The modules carry the assertions below, on with the simulator's assertion
+option.
+
+.. table:: Assertions
+
+   ========================  ===========  =============================================
+   Assertion                 Module       Checks
+   ========================  ===========  =============================================
+   a_tx_handshake            sw_axi_port  TVALID held and beat stable until TREADY
+   a_tx_no_bubble            sw_axi_port  TVALID high in every cycle of a locked packet
+   a_tx_owner_stable         sw_axi_port  Owner unchanged while locked
+   a_tx_req_head_fits        sw_axi_port  A class 0 head offered only into space for
+                                          its whole packet
+   a_tx_rsp_head_room        sw_axi_port  A class 1 head offered only on non-zero space
+   a_rd_req_class and two    sw_axi_port  Each source offers its own class
+   more
+   a_len_range               sw_axi_port  Packet length of the owner from 2 to 8
+   a_rx_one_sink             sw_axi_port  A beat reaches at most one sink
+   a_rx_class_held           sw_axi_port  TUSER constant over an ejected packet
+   a_tx_known                sw_axi_port  Handshake outputs known outside reset
+   a_irq_level               sw_axi_regs  irq_o equals OR(ERR_STATUS AND IRQ_ENABLE)
+   a_pslverr_in_access       sw_axi_regs  PSLVERR only in an access phase
+   a_event_sets_status       sw_axi_regs  A report sets a status bit
+   a_count_saturates         sw_axi_regs  A full counter stays full
+   a_first_held              sw_axi_regs  A held capture does not change
+   a_first_with_status       sw_axi_regs  A held capture implies a set status bit
+   a_refused_no_effect       sw_axi_regs  A refused access leaves IRQ_ENABLE alone
+   a_handshakes_known        sw_axi_ni    Every valid and ready output known outside
+                                          reset
+   a_manager_aw_unique and   sw_axi_ni    AWIDUNQ and ARIDUNQ high with their valids
+   a_manager_ar_unique
+   ========================  ===========  =============================================
+
+The cover points ``c_tx_head_waits``, ``c_rsp_passes_blocked_req``,
+``c_all_sources_wait``, ``c_request_holds_turn``, ``c_w1c_meets_event`` and
+``c_two_events_one_kind`` mark the cases that the mesh tests must reach.
+
+7. Verification
+===============
+
+The units have no testbench of their own. They are exercised by the mesh
+tests of the AXI5 network interface on ``sw_axi_mesh_tb``, which instantiates
+one ``sw_axi_ni`` at every node of ``sw_mesh``. The C header
+``include/sw_axi_ni_regs.h`` carries the register map of the block datasheet
+(section 9.2).
