@@ -10,6 +10,8 @@ repository under build/mutants/, never to the product sources.
   draw   adds rows to mutants.csv: lines drawn with shuf from the units'
          files, half in control logic, each given the first operator of a
          fixed list that applies to it
+  check  finds each row's old text in its file and names the rows whose
+         line is gone
   run    applies each row to a copy and runs the test named in its row; the
          fault is killed when that test fails
   prove  checks with eqy that a fault leaves its module equivalent
@@ -34,19 +36,51 @@ FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"
 # Units and their files
 # ----------------------------------------------------------------------------
 UNITS = {
-    "input_unit": ["rtl/sw_input_unit.sv"],
+    "input_unit": ["rtl/sw_input_unit.sv", "rtl/sw_class_buf.sv"],
     "route_unit": ["rtl/sw_route_fn.sv", "rtl/sw_route_unit.sv"],
     "vc_alloc": ["rtl/sw_vc_alloc.sv", "rtl/sw_age_arbiter.sv"],
     "sw_alloc": ["rtl/sw_sw_alloc.sv"],
-    "output_unit": ["rtl/sw_output_unit.sv", "rtl/sw_xbar.sv", "rtl/sw_router.sv"],
+    "output_unit": [
+        "rtl/sw_output_unit.sv",
+        "rtl/sw_send_rule.sv",
+        "rtl/sw_xbar.sv",
+        "rtl/sw_router.sv",
+        "rtl/sw_node.sv",
+    ],
     "ni": ["rtl/sw_ni.sv", "rtl/sw_ni_ingress.sv", "rtl/sw_ni_egress.sv", "rtl/sw_ni_throttle.sv"],
     "regs": ["rtl/sw_regs.sv"],
     "ctrl": ["rtl/sw_ctrl.sv"],
     "sideband": ["rtl/sw_sideband.sv", "rtl/sw_temp_filter.sv"],
+    "regulation": ["rtl/sw_regulation.sv"],
+    "axi_read": [
+        "rtl/sw_axi_rd_path.sv",
+        "rtl/sw_axi_rd_req.sv",
+        "rtl/sw_axi_rd_ret.sv",
+        "rtl/sw_axi_rd_table.sv",
+    ],
+    "axi_write": [
+        "rtl/sw_axi_wr_path.sv",
+        "rtl/sw_axi_wr_req.sv",
+        "rtl/sw_axi_wr_ret.sv",
+        "rtl/sw_axi_wr_skid.sv",
+        "rtl/sw_axi_wr_stage.sv",
+    ],
+    "axi_completer": [
+        "rtl/sw_axi_cpl.sv",
+        "rtl/sw_axi_cpl_issue.sv",
+        "rtl/sw_axi_cpl_queue.sv",
+        "rtl/sw_axi_cpl_resp.sv",
+    ],
+    "axi_order": ["rtl/sw_axi_order_chain.sv"],
+    "axi_port": ["rtl/sw_axi_port.sv", "rtl/sw_axi_regs.sv"],
 }
+
+# Units of the AXI5 network interface, elaborated from their own file list
+AXI_UNITS = {"axi_read", "axi_write", "axi_completer", "axi_order", "axi_port"}
 
 # First test tried on each unit's faults, as make arguments from the top
 MESH_TEST = "-C dv test MESH=2x2x2 SEED=1 TEST="
+AXI_MESH_TEST = "-C dv/axi test MESH=2x2x2 POOLS=default "
 DEFAULT_TESTS = {
     "input_unit": MESH_TEST + "mesh_uniform",
     "route_unit": "-C dv/unit test UNIT=route",
@@ -57,6 +91,17 @@ DEFAULT_TESTS = {
     "regs": MESH_TEST + "apb_registers",
     "ctrl": MESH_TEST + "flip_corners",
     "sideband": "-C dv/unit test UNIT=sideband",
+    "regulation": MESH_TEST + "flip_corners",
+    "axi_read": "-C dv/unit test UNIT=axird",
+    "axi_write": "-C dv/unit test UNIT=axiwr",
+    "axi_completer": "-C dv/unit test UNIT=cpl",
+    "axi_order": "-C dv/unit test UNIT=axird",
+    "axi_port": AXI_MESH_TEST + "SEED=4 TEST=random_traffic",
+}
+
+# The register block has a mesh test of its own
+FILE_TESTS = {
+    "rtl/sw_axi_regs.sv": AXI_MESH_TEST + "SEED=13 TEST=registers",
 }
 
 # ----------------------------------------------------------------------------
@@ -81,11 +126,17 @@ OPERATORS = [
 
 # A line whose assignment target names one of these words is datapath; every
 # other drawn line is control logic. A flag field of a data structure, such as
-# the idle bit of the sideband's partial word, stays control.
+# the idle bit of the sideband's partial word, stays control. In the AXI5 NI
+# the address, strobe, response, ID and node fields are datapath too, and a
+# beat's first and last flags, beat counters, arbiter picks, free and sent
+# flags, handshakes and pointers stay control.
 DATA_WORDS = re.compile(
-    r"data|header|flit|payload|mask|temp|max|coord|src|dst|value|tid|tuser|partial"
+    r"data|header|hdr|flit|payload|mask|temp|max|coord|src|dst|value|tid|tuser|partial|"
+    r"addr|strb|resp|node|page|(?:^|_)id(?:_|\b)"
 )
-CONTROL_WORDS = re.compile(r"idle|valid|ready|empty|full|owns|grant|req")
+CONTROL_WORDS = re.compile(
+    r"idle|valid|ready|empty|full|owns|grant|req|last|first|fire|ptr|_go\b|_beat_q|pick|free|sent"
+)
 DECLARATION = re.compile(r"^\s*[\w:]+(\s*\[[^\]]*\])*\s+[\w\[\]:, ]+;\s*(//.*)?$")
 LOOP = re.compile(r"^\s*for\s*\(")
 PROPERTY = re.compile(r"\|->|\|=>|\$past|\$stable|\$onehot|\$isunknown|\$changed|\$countones")
@@ -101,10 +152,20 @@ def eligible_lines(path):
     lines = (ROOT / path).read_text().splitlines()
     in_assertions = False
     depth = 0
+    model_depth = 0
     out = []
     for number, text in enumerate(lines, start=1):
         stripped = text.strip()
         code = stripped.split("//")[0]
+
+        # Simulation-only models and checks are not design logic
+        if re.match(r"`ifndef\s+SYNTHESIS\b", code) or (model_depth and re.match(r"`if", code)):
+            model_depth += 1
+            continue
+        if model_depth:
+            if re.match(r"`endif\b", code):
+                model_depth -= 1
+            continue
         if depth > 0 or re.search(r"`SW_(ASSERT|ASSUME|COVER)", code):
             depth += code.count("(") - code.count(")")
             depth = max(depth, 0)
@@ -190,13 +251,20 @@ def write_table(rows):
 # ----------------------------------------------------------------------------
 def draw(args):
     rows = read_table()
-    taken = {(row["file"], row["line"]) for row in rows}
+    taken = set()
+    for row in rows:
+        index, _ = locate_in_file(row)
+        taken.add((row["file"], str(index + 1) if index is not None else row["line"]))
     units = args.units.split(",") if args.units else list(UNITS)
     excluded = set(args.exclude.split(",")) if args.exclude else set()
+    only = set(args.files.split(",")) if args.files else set()
+    unknown = only - {path for unit in units for path in UNITS[unit]}
+    if unknown:
+        sys.exit(f"draw: {','.join(sorted(unknown))} in no drawn unit")
     pools = {"control": [], "data": []}
     for unit in units:
         for path in UNITS[unit]:
-            if path in excluded:
+            if path in excluded or (only and path not in only):
                 continue
             if not (ROOT / path).exists():
                 sys.exit(f"draw: {path} of unit {unit} does not exist")
@@ -207,7 +275,8 @@ def draw(args):
 
     next_id = 1 + max((int(row["id"]) for row in rows), default=0)
     if args.kind == "both":
-        wanted = {"control": args.count // 2, "data": args.count - args.count // 2}
+        control = args.count // 2 if args.control is None else args.control
+        wanted = {"control": control, "data": args.count - control}
     else:
         wanted = {args.kind: args.count}
     for kind in wanted:
@@ -230,7 +299,7 @@ def draw(args):
                     "operator": operator,
                     "old": text.strip(),
                     "new": new.strip(),
-                    "test": args.test_for.get(unit, ""),
+                    "test": FILE_TESTS.get(path, args.test_for.get(unit, "")),
                     "in_ci": "yes",
                     "note": "",
                 }
@@ -265,14 +334,44 @@ def locate(lines, row):
     return None, "gone"
 
 
+def locate_in_file(row):
+    path = ROOT / row["file"]
+    if not path.exists():
+        return None, "file gone"
+    return locate(path.read_text().splitlines(), row)
+
+
+def check(args):
+    """Old text of every row, or of the rows named, found in its file."""
+    rows = read_table()
+    if args.ids:
+        wanted = set(args.ids.split(","))
+        rows = [row for row in rows if row["id"] in wanted]
+    lost = []
+    for row in rows:
+        index, where = locate_in_file(row)
+        print(f"mutant {row['id']:>3} {row['unit']:<13} {row['file']:<28} {where}")
+        if index is None:
+            lost.append(row["id"])
+    if lost:
+        print(f"check: line gone for rows {','.join(lost)}")
+        return 1
+    print(f"check: {len(rows)} rows found")
+    return 0
+
+
 def apply_fault(lines, index, row):
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
 
 
-def elaborate(work):
+def elaborate(work, unit):
+    command = "slang --quiet --top sw_mesh -f rtl/sw_mesh.f"
+    if unit in AXI_UNITS:
+        # The register-file macro has only a simulation model outside rtl/
+        command = "slang --quiet --top sw_axi_ni -f rtl/sw_axi_ni.f dv/models/fakeregfile_128x64.sv"
     return subprocess.run(
-        "slang --quiet --top sw_mesh -f rtl/sw_mesh.f",
+        command,
         shell=True,
         cwd=work,
         capture_output=True,
@@ -301,12 +400,12 @@ def run_one(row, keep):
     target.write_text("".join(lines))
 
     log = work / "mutant.log"
-    build = elaborate(work)
+    build = elaborate(work, row["unit"])
     if build.returncode != 0:
         log.write_text(build.stdout + build.stderr)
         # A copy taken while a source is being edited may not build at all
         target.write_text(original)
-        if elaborate(work).returncode != 0:
+        if elaborate(work, row["unit"]).returncode != 0:
             return row, "no result", f"{where}, the copy does not build without the fault"
         return row, "does not build", f"{where}, {log.relative_to(ROOT)}"
 
@@ -428,7 +527,11 @@ def main():
     draw_parser.add_argument("--seed", default="sternway")
     draw_parser.add_argument("--units", default="")
     draw_parser.add_argument("--kind", choices=["both", "control", "data"], default="both")
+    draw_parser.add_argument("--control", type=int, help="control rows of --count, half if not given")
     draw_parser.add_argument("--exclude", default="", help="comma-separated files left out")
+    draw_parser.add_argument("--files", default="", help="comma-separated files, the only ones drawn from")
+    check_parser = sub.add_parser("check")
+    check_parser.add_argument("--ids", default="")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("--ci", action="store_true")
@@ -446,6 +549,8 @@ def main():
         return 0
     if args.command == "prove":
         return prove(args)
+    if args.command == "check":
+        return check(args)
     return run(args)
 
 
