@@ -248,5 +248,46 @@ module sw_axi_rd_table
   `SW_ASSERT(
       a_free_after_answer,
       rec_free_valid_i |-> rec_cut_done_q[rec_free_i[REC_SEL_W-1:0]] && (rec_sent_q[rec_free_i[REC_SEL_W-1:0]] == rec_answered_q[rec_free_i[REC_SEL_W-1:0]]))
+  `SW_ASSERT(
+      a_tail_busy,
+      tail_valid_i |-> tag_busy_q[tail_tag_i[TAG_SEL_W-1:0]] && tag_seen_q[tail_tag_i[TAG_SEL_W-1:0]])
+  `SW_ASSERT(
+      a_tail_on_last_beat,
+      tail_valid_i == (beat_valid_i && (beat_tag_i == tail_tag_i) && (tag_count_q[beat_tag_i[TAG_SEL_W-1:0]] == BEAT_W'(tag_len_q[beat_tag_i[TAG_SEL_W-1:0]]))))
+  `SW_ASSERT(a_part_len, part_i.valid |-> 32'(part_i.len) < RD_PART_BEATS)
+  `SW_ASSERT(a_part_open, part_i.valid |-> !rec_cut_done_q[part_i.rec[REC_SEL_W-1:0]])
+  `SW_ASSERT(a_part_seq, part_i.valid |-> part_i.seq == rec_sent_q[part_i.rec[REC_SEL_W-1:0]])
+
+`ifndef SYNTHESIS
+  // Every busy tag names a live record, which is freed only with or after
+  // its last tag
+  for (genvar t = 0; t < RD_TAGS; t++) begin : g_tag_check
+    logic freed_now;
+    assign freed_now = tag_free_valid_i && (tag_free_i == TAG_W'(t));
+
+    `SW_ASSERT(a_tag_live_record, tag_busy_q[t] |-> rec_busy_q[tag_rec_q[t][REC_SEL_W-1:0]])
+    `SW_ASSERT(a_rec_free_tags_free,
+               rec_free_valid_i && tag_busy_q[t] && !freed_now |-> tag_rec_q[t] != rec_free_i)
+  end
+
+  // Beats of a record not yet given to a part, so the parts add up to it
+  int unsigned beats_left_q[RD_RECORDS];
+
+  always_ff @(posedge clk_i) begin
+    if (rec_alloc_valid_i) begin
+      beats_left_q[rec_alloc_index_i[REC_SEL_W-1:0]] <= int'(rec_alloc_i.len) + 1;
+    end
+    if (part_i.valid) begin
+      beats_left_q[part_i.rec[REC_SEL_W-1:0]] <=
+          beats_left_q[part_i.rec[REC_SEL_W-1:0]] - (int'(part_i.len) + 1);
+    end
+  end
+
+  `SW_ASSERT(a_part_beats,
+             part_i.valid |-> int'(part_i.len) + 1 <= beats_left_q[part_i.rec[REC_SEL_W-1:0]])
+  `SW_ASSERT(
+      a_part_last,
+      part_i.valid |-> part_i.last == (int'(part_i.len) + 1 == beats_left_q[part_i.rec[REC_SEL_W-1:0]]))
+`endif
 
 endmodule

@@ -410,6 +410,26 @@ module sw_axi_wr_ret
   `SW_ASSERT(a_counts, (int'(records_used_q) == $countones(rec_valid_q)
              ) && (int'(tags_used_q) == $countones(tag_busy_q)))
 
+  `SW_ASSERT(a_issue_fabric_record, issue_valid_i |-> rec_fabric_q[issue_record_i])
+  `SW_ASSERT(a_alloc_first_free,
+             alloc_valid_i |-> rec_free_any_o && (alloc_record_i == rec_first_free))
+
+`ifndef SYNTHESIS
+  // Per record, the parts in flight are its busy tags, and a record with a
+  // busy tag is live and gives no B
+  for (genvar r = 0; r < WR_RECORDS; r++) begin : g_rec_check
+    logic [WR_TAGS-1:0] owned;
+
+    for (genvar t = 0; t < WR_TAGS; t++) begin : g_owned
+      assign owned[t] = tag_busy_q[t] && (tag_record_q[t] == REC_W'(r));
+    end
+
+    `SW_ASSERT(a_pending_tags, 32'(rec_pending_q[r]) == $countones(owned))
+    `SW_ASSERT(a_tags_live_record, |owned |-> rec_valid_q[r])
+    `SW_ASSERT(a_b_tags_free, s_axi_bvalid_o && (b_record_q == REC_W'(r)) |-> !(|owned))
+  end
+`endif
+
   // A matched response comes from the node its part was sent to
   `SW_ASSERT(a_rsp_node, answer_valid |-> (check_node_q == rec_node_q[answer_record]))
 

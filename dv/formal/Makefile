@@ -20,7 +20,15 @@ PROOFS := input_unit \
           sw_alloc \
           age_arbiter.vc_bound \
           age_arbiter.sa_bound \
-          age_arbiter.age_width
+          age_arbiter.age_width \
+          axi_order_chain \
+          axi_rd_pool.rec2_tag3 \
+          axi_rd_pool.rec3_tag2 \
+          axi_rd_pool.rec4_tag4 \
+          axi_rd_pool.ret \
+          axi_wr_pool.rec2_tag3 \
+          axi_wr_pool.rec3_tag2 \
+          axi_wr_pool.rec4_tag4
 
 RESULTS := $(addprefix $(BUILD_DIR)/,$(addsuffix .result,$(PROOFS)))
 
