@@ -27,7 +27,7 @@ ifeq ($(strip $(SIM)),)
 SIM := $(SIM_DEFAULT)
 endif
 
-COCOTB_MODULES := top_traffic,top_ni,top_reset,top_thermal,top_regs,top_perf,top_faults,top_cover
+COCOTB_MODULES := top_traffic,top_ni,top_reset,top_thermal,top_regs,top_perf,top_faults,top_cover,top_class
 COCOTB_MAKEFILES = $(shell cocotb-config --makefiles)
 SIM_TOP        := sw_mesh_tb
 RTL_FILELIST   ?= $(ROOT)/rtl/sw_mesh.f
@@ -103,7 +103,13 @@ REGRESSION := \
   reg_simultaneous:2x2x2:1:1:1:0 \
   reg_held_sample:2x2x2:1:1:1:0 \
   w1c_runt_stream:2x2x2:1:1:1:0 \
-  err_saturation:2x2x2:1:1:1:0
+  err_saturation:2x2x2:1:1:1:0 \
+  vc_park_deep:2x2x2:1:1:1:0 \
+  vc_park_deep:2x2x2:1:0:1:0 \
+  class_ready_sweep:2x2x2:1:1:1:0 \
+  flip_transient:4x4x4:1:1:1:0 \
+  drain_tile_hold:2x2x2:1:1:1:0 \
+  space_source:2x2x2:1:1:1:0
 
 # Node testbench runs; the mesh size sets the node's parameters
 NODE_REGRESSION := \
@@ -116,15 +122,19 @@ REGRESSION      += $(NODE_REGRESSION)
 
 # Runs that fail against the specification and stay in as known issues, each
 # with a line in the known-issues list of the test plan
-KNOWN_ISSUES ?= saturation_4x4x4_1_1_1_0
+KNOWN_ISSUES ?=
 
 # Performance runs on 4x4x4, outside the regression because each takes minutes
-# (make perf). The saturation run prints the bandwidth-loss breakdown.
+# (make perf). The saturation runs print the bandwidth-loss breakdown.
 PERF_RUNS := \
   saturation:4x4x4:11:1:1:0 \
+  saturation:4x4x4:12:1:1:0 \
+  saturation:4x4x4:13:1:1:0 \
+  saturation:4x4x4:14:1:1:0 \
+  saturation:4x4x4:15:1:1:0 \
   load_sweep:4x4x4:11:1:1:0 \
   saturation_thb:4x4x4:11:1:1:0
-PERF_KNOWN_ISSUES ?= saturation_4x4x4_11_1_1_0
+PERF_KNOWN_ISSUES ?= saturation_4x4x4_12_1_1_0 saturation_4x4x4_15_1_1_0
 
 SINGLE    := $(TEST):$(MESH):$(SEED):$(THERMAL_EN):$(NONMINIMAL_EN):$(RANDOM_INIT)
 fields     = $(subst :, ,$(1))

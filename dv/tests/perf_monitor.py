@@ -12,9 +12,14 @@ from sw_model.routing import NUM_DIRS
 
 NUM_PORTS = 7
 PORT_W = 3
-CREDIT_W = 3
-VC_DEPTH = 5
+CREDIT_W = 4
+CREDIT_MASK = (1 << CREDIT_W) - 1
 PORT_LOCAL = 6
+
+# Class buffers of the receivers and the sending rule
+CLASS_SLOTS = 10
+GUARANTEED_SLOTS = 2
+VC_SLOTS = 8
 
 # Selection tie order: Down, East, West, North, South, Up, Local
 TIE_RANK = (1, 2, 3, 4, 5, 0, 6)
@@ -37,7 +42,7 @@ BIN_NAMES = {
     STAGE_A:        "stage A picked another VC of the input",
     LOST_VA:        "lost VC allocation",
     SELECTED_OTHER: "head had selected another output",
-    NO_CREDIT:      "no credit",
+    NO_CREDIT:      "no credit (free count zero)",
     VC_OWNED:       "output VC owned by another packet",
     NO_SELECTION:   "no selection yet (output became eligible)",
 }
@@ -57,6 +62,10 @@ INGRESS_SEND = 1
 
 READY_BINS = ("no credit, inside a packet", "no credit, previous tail held",
               "throttle", "other")
+
+STARVED_FULL = "downstream buffer holds all the rule allows"
+STARVED_FLIGHT = "credit or flit in flight"
+STARVED_LOCAL = "local output (NI egress)"
 
 
 class MonitorError(AssertionError):
@@ -161,8 +170,7 @@ class PerfMonitor:
         self.mismatches = 0
         self.inconsistent = 0
         self.cpu_seconds = 0.0
-        self.starved = {"downstream VC holds five flits": 0, "credit or flit in flight": 0,
-                        "local output (NI egress)": 0}
+        self.starved = {STARVED_FULL: 0, STARVED_FLIGHT: 0, STARVED_LOCAL: 0}
         self.ready_low = {name: [0, 0] for name in READY_BINS}
         self.ready_cycles = 0
         self.valid_low = 0
@@ -257,7 +265,7 @@ class PerfMonitor:
                 o = out_port >> (index * PORT_W) & 0x7
                 if out_grant >> o & 1:
                     continue
-                if credits >> ((o * nv + v) * CREDIT_W) & 0x7 == 0:
+                if credits >> ((o * nv + v) * CREDIT_W) & CREDIT_MASK == 0:
                     reason = NO_CREDIT
                     starved.setdefault(o, []).append(v)
                 elif not picked:
@@ -274,7 +282,7 @@ class PerfMonitor:
                 vc_bit = o * nv + v
                 if not out_free >> vc_bit & 1:
                     reason = VC_OWNED
-                elif credits >> (vc_bit * CREDIT_W) & 0x7 == 0:
+                elif credits >> (vc_bit * CREDIT_W) & CREDIT_MASK == 0:
                     reason = NO_CREDIT
                     starved.setdefault(o, []).append(v)
                 elif not has_selection:
@@ -312,27 +320,34 @@ class PerfMonitor:
 
     def _starved_output(self, k: int, o: int, vcs: List[int]) -> None:
         """Splits an output idle for lack of credits by the fill of the
-        neighbor's input VCs that those credits stand for."""
+        neighbor's class buffers: either the flits held there are all that
+        the sending rule allows for each waiting VC, or some of the missing
+        credits are still in flight."""
         if o == PORT_LOCAL:
-            self.starved["local output (NI egress)"] += 1
+            self.starved[STARVED_LOCAL] += 1
             return
         neighbor = k + self.neighbor_step[o]
-        full = all(read(self._input_count(neighbor, o ^ 1, v),
-                        "input VC count of node %d" % neighbor) == VC_DEPTH for v in vcs)
-        if full:
-            self.starved["downstream VC holds five flits"] += 1
-        else:
-            self.starved["credit or flit in flight"] += 1
+        full = all(self._held_full(neighbor, o ^ 1, v) for v in vcs)
+        self.starved[STARVED_FULL if full else STARVED_FLIGHT] += 1
+
+    def _held_full(self, k: int, port: int, v: int) -> bool:
+        what = "input VC count of node %d" % k
+        held = read(self._input_count(k, port, v), what)
+        if self.num_vcs == 2:
+            return held >= VC_SLOTS
+        other = read(self._input_count(k, port, v ^ 2), what)
+        return held + max(other, GUARANTEED_SLOTS) >= CLASS_SLOTS
 
     def _input_count(self, k: int, port: int, v: int):
+        """Flits that the neighbor's input unit holds for VC v, counted in its
+        class buffer."""
         key = (k, port, v)
         handle = self._counts.get(key)
         if handle is None:
-            path = "u_mesh.g_node[%d].u_node.u_router.g_input[%d].u_input_unit.g_vc[%d]" % (
-                k, port, v)
+            path = "u_mesh.g_node[%d].u_node.u_router.g_input[%d].u_input_unit" % (k, port)
             router = self.dut.u_mesh.g_node[k].u_node.u_router
             unit = find_net(find_net(router, path, "g_input")[port], path, "u_input_unit")
-            handle = find_net(find_net(unit, path, "g_vc")[v], path, "count_q")
+            handle = find_net(unit, path, "buf_count")[v]
             self._counts[key] = handle
         return handle
 
@@ -357,7 +372,7 @@ class PerfMonitor:
             counts = {}
             for o in bits_of(mask):
                 bit = o * nv + v
-                count = credits >> (bit * CREDIT_W) & 0x7
+                count = credits >> (bit * CREDIT_W) & CREDIT_MASK
                 if sel_free >> bit & 1 and count:
                     counts[o] = count
             if not counts:

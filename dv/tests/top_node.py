@@ -20,7 +20,9 @@ from sw_model.routing import (
 from top_ni import REG_ID, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_STATE, ID_VALUE
 
 NODE = Coord(1, 0, 0)
-VC_DEPTH = 5
+CLASS_SLOTS = 10
+GUARANTEED_SLOTS = 2
+VC_SLOTS = 8
 IRQ_THROTTLE = 1 << 3
 TEMP_W = 10
 STATE_W = 25
@@ -36,6 +38,17 @@ def sideband_pack(idle: int, temp: int, word: StateWord) -> int:
 def sideband_unpack(value: int):
     return (value >> (TEMP_W + STATE_W) & 0x3, value >> STATE_W & 0x3FF,
             StateWord.unpack(value & ((1 << STATE_W) - 1)))
+
+
+# -----------------------------------------------------------------------------
+# Sending rule of the class buffers
+# -----------------------------------------------------------------------------
+def may_send(outstanding: List[int], vc: int, thermal_en: bool = True) -> bool:
+    """outstanding holds the flits of every VC sent and not yet credited; the
+    other epoch VC of a class is vc ^ 2."""
+    if not thermal_en:
+        return outstanding[vc] + 1 <= VC_SLOTS
+    return outstanding[vc] + 1 + max(outstanding[vc ^ 2], GUARANTEED_SLOTS) <= CLASS_SLOTS
 
 
 # -----------------------------------------------------------------------------
@@ -93,7 +106,7 @@ class NodeEnv:
         self.next_id = 1
         self.packets: Dict[int, NodePacket] = {}
         self.link_queue = [deque() for _ in range(NUM_DIRS)]
-        self.link_credits = [[VC_DEPTH] * 4 for _ in range(NUM_DIRS)]
+        self.link_outstanding = [[0] * 4 for _ in range(NUM_DIRS)]
         self.hold_credits = [False] * NUM_DIRS
         self.owed_credits = [deque() for _ in range(NUM_DIRS)]
         self.axi_queue = deque()
@@ -163,7 +176,7 @@ class NodeEnv:
     def forget_traffic(self) -> None:
         for port in range(NUM_DIRS):
             self.link_queue[port].clear()
-            self.link_credits[port] = [VC_DEPTH] * 4
+            self.link_outstanding[port] = [0] * 4
             self.owed_credits[port].clear()
         self.axi_queue.clear()
         for packet_id in list(self.packets):
@@ -266,8 +279,8 @@ class NodeEnv:
             if credit_valid >> port & 1:
                 vc = int(links[port].credit_out_vc.value)
                 self.credit_events[port].append((self.cycle, vc))
-                self.link_credits[port][vc] += 1
-                if self.link_credits[port][vc] > VC_DEPTH:
+                self.link_outstanding[port][vc] -= 1
+                if self.link_outstanding[port][vc] < 0:
                     self.fail("credit on port %d VC %d with no flit outstanding, cycle %d"
                               % (port, vc, self.cycle))
 
@@ -296,9 +309,10 @@ class NodeEnv:
         for port in range(NUM_DIRS):
             link = links[port]
             queue = self.link_queue[port]
-            if queue and self.link_credits[port][queue[0].vc] > 0:
+            if queue and may_send(self.link_outstanding[port], queue[0].vc,
+                                  self.cfg.thermal_en):
                 flit = queue.popleft()
-                self.link_credits[port][flit.vc] -= 1
+                self.link_outstanding[port][flit.vc] += 1
                 link.in_valid.value = 1
                 link.in_vc.value = flit.vc
                 link.in_head.value = int(flit.head)
@@ -431,9 +445,9 @@ class NodeEnv:
 
     def credits_home(self) -> None:
         for port in range(NUM_DIRS):
-            if self.link_credits[port] != [VC_DEPTH] * 4:
-                self.fail("port %d credits %s after the traffic, expected all %d"
-                          % (port, self.link_credits[port], VC_DEPTH))
+            if self.link_outstanding[port] != [0] * 4:
+                self.fail("port %d has flits %s outstanding after the traffic, expected none"
+                          % (port, self.link_outstanding[port]))
 
     def finish(self) -> None:
         problems = self.quiet_failures + self.failures
@@ -604,15 +618,18 @@ async def node_credits(dut):
     await env.start()
     west = Coord(0, 0, 0)
 
-    # Five flits of one VC go out without a credit back, then the link stops
+    # Eight flits of one VC go out without a credit back, then the link stops.
+    # The short packet goes first, so that the flit left waiting is a body
+    # flit, which needs no new output selection once a credit returns.
     env.hold_credits[WEST] = True
+    env.offer_axi(west, 2, msg_class=0)
     env.offer_axi(west, 8, msg_class=0)
     await cycles(env, 40)
-    if len(env.out_flits[WEST]) != VC_DEPTH:
+    if len(env.out_flits[WEST]) != VC_SLOTS:
         env.fail("%d flits sent on VC 0 with credits withheld, expected %d"
-                 % (len(env.out_flits[WEST]), VC_DEPTH))
+                 % (len(env.out_flits[WEST]), VC_SLOTS))
 
-    # The other VC of the port has its own five credits
+    # The other class of the port has its own class buffer
     env.offer_axi(west, 3, msg_class=1)
     await cycles(env, 30)
     on_vc1 = [flit for _, flit in env.out_flits[WEST] if flit.vc == 1]
@@ -635,8 +652,8 @@ async def node_credits(dut):
     env.hold_credits[WEST] = False
     await env.wait_done(200, "packets after the credits")
     vc0 = [cycle for cycle, flit in env.out_flits[WEST] if flit.vc == 0]
-    if len(vc0) != 8:
-        env.fail("%d flits of the first packet seen, expected 8" % len(vc0))
+    if len(vc0) != 10:
+        env.fail("%d flits of the two packets seen, expected 10" % len(vc0))
     env.credits_home()
 
     # Input side: with TREADY low the node's buffers for VC 0 fill and the
@@ -645,9 +662,9 @@ async def node_credits(dut):
     for _ in range(5):
         env.offer_link(WEST, west, NODE, 4, msg_class=0)
     await cycles(env, 60)
-    if env.link_credits[WEST][0] != 0:
-        env.fail("input VC 0 of port West has %d credits home with TREADY low, expected 0"
-                 % env.link_credits[WEST][0])
+    if env.link_outstanding[WEST][0] != VC_SLOTS:
+        env.fail("input VC 0 of port West has %d flits outstanding with TREADY low, "
+                 "expected %d" % (env.link_outstanding[WEST][0], VC_SLOTS))
     env.log.info("flits taken with TREADY low: %d of 20", 20 - len(env.link_queue[WEST]))
     env.sink_ready = True
     await env.wait_done(400, "blocked local packets")
@@ -690,27 +707,27 @@ async def node_reset_traffic(dut):
     env.hold_credits = [False] * NUM_DIRS
     await env.release_reset()
 
-    # Full credits: five flits of each VC leave every output with no credit
-    # returned, one output at a time
+    # Nothing outstanding: eight flits of each class leave every output with
+    # no credit returned, one output at a time
     for port, dst in neighbors.items():
         env.hold_credits[port] = True
         before = len(env.out_flits[port])
-        env.offer_axi(dst, 8, 0)
-        env.offer_axi(dst, 8, 1)
+        for msg_class in (0, 1, 0, 1):
+            env.offer_axi(dst, 8, msg_class)
         await cycles(env, 50)
         counts = [0, 0, 0, 0]
         for _, flit in env.out_flits[port][before:]:
             counts[flit.vc] += 1
-        if counts != [VC_DEPTH, VC_DEPTH, 0, 0]:
+        if counts != [VC_SLOTS, VC_SLOTS, 0, 0]:
             env.fail("port %d sent %s flits per VC after reset with no credit back, expected "
-                     "five on VC 0 and 1" % (port, counts))
+                     "eight on VC 0 and 1" % (port, counts))
         env.hold_credits[port] = False
         await env.wait_done(200, "packets on port %d" % port)
 
-    # Input buffers empty: five flits of each VC on every input at once
+    # Input buffers empty: eight flits of each VC on every input at once
     for port, src in neighbors.items():
         for msg_class in (0, 1):
-            env.offer_link(port, src, NODE, 5, msg_class)
+            env.offer_link(port, src, NODE, 8, msg_class)
     load(6)
     await env.wait_done(3000, "traffic after reset")
     env.credits_home()
