@@ -33,7 +33,7 @@ help:
 	@echo "make synth-axi synthesis and timing of the AXI5 network interface"
 	@echo "make pnr      layout unit by unit, layout summary and netlist equivalence"
 	@echo "make gls      gate-level test and reset from X of the synthesized node"
-	@echo "make model    Murphi models of the drain barrier"
+	@echo "make model    Murphi models of the drain barrier and the AXI5 NI ordering"
 	@echo "make mutants  planted-fault runs of the units whose tests pass"
 
 # ----------------------------------------------------------------------------
@@ -109,10 +109,12 @@ $(BUILD)/elab/axi_ni.ok: FORCE
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
-# Unit testbenches, then the mesh regression; TEST=name runs one mesh test
+# Unit testbenches, the node mesh regression and the AXI5 NI regression;
+# TEST=name runs one node mesh test
 test:
 ifeq ($(strip $(TEST)),)
 	$(MAKE) -C dv/unit test
+	$(MAKE) -C dv/axi test
 endif
 	$(MAKE) -C dv test
 
@@ -127,7 +129,7 @@ coverage:
 	$(MAKE) -C dv/coverage
 
 formal:
-	$(MAKE) -C dv/formal
+	$(MAKE) -C dv/formal BUILD_DIR=$(BUILD)/formal
 
 # ----------------------------------------------------------------------------
 # Synthesis and timing of the full-size node

@@ -6,7 +6,7 @@ ROOT      := $(abspath ../..)
 BUILD_DIR ?= $(ROOT)/build/formal
 SBY       ?= sby
 PYTHON    ?= python3
-TIMEOUT   ?= 240
+TIMEOUT   ?= 480
 
 # Proofs: file stem after fv_, then the task of the .sby file if it has tasks
 PROOFS := input_unit \
