@@ -1,0 +1,373 @@
+==================================================
+Sternway-NoC AXI5 Network Interface Verification
+==================================================
+
+The AXI5 network interface (``sw_axi_ni``) is verified at the top level, on a
+mesh of nodes with an interface at every tile, with cocotb and a
+transaction-level reference model. The model and the tests were written from
+the block datasheet (AXI5 network interface datasheet) without reading the RTL
+bodies, only the package and the top's port list. Where the RTL and the
+datasheet disagree, the datasheet decides, and a failing test stays in the
+regression as a known issue until the RTL is fixed.
+
+1. Testbench
+============
+
+1.1 Structure
+-------------
+
+The testbench top ``sw_axi_mesh_tb`` instantiates ``sw_mesh`` and one
+``sw_axi_ni`` per node in the generate scope ``g_tile[n]``, where
+n = x + MX (y + MY z). Each scope holds the subordinate port as
+``s_axi_*``, the manager port as ``m_axi_*`` and the register port as
+``ni_*``, without the ``_i`` and ``_o`` suffixes. The pool parameters of the
+top pass through, so one testbench serves both configurations of section 3.
+
+Every AXI5 channel is driven and sampled by cocotbext-axi stream sources and
+sinks, defined with the AXI5 signals of the datasheet (``awtrace``,
+``awidunq``, ``awakeup``, ``wtrace``, ``btrace``, ``bidunq``, ``artrace``,
+``aridunq``, ``rtrace`` and ``ridunq``), so that every transaction carries its
+own trace and unique-ID bits. The registers are read and written with the
+cocotbext-apb master. One test (``master_ram``) puts the stock cocotbext-axi
+``AxiMaster`` and ``AxiRam`` on every tile instead.
+
+.. table:: Testbench agents per tile
+
+   ==============  ============  ================================================
+   Agent           Port          Behavior
+   ==============  ============  ================================================
+   Manager         ``s_axi``     Queues AW with its W beats, and AR, in issue
+                                 order, with random valid gaps on AW, W and AR
+                                 and random ready gaps on B and R
+   Tile memory     ``m_axi``     Random latency per transaction, B and R out of
+                                 order across IDs, R beats of different IDs
+                                 interleaved, random ready and valid gaps on all
+                                 five channels
+   APB master      ``ni``        Register reads and writes
+   ==============  ============  ================================================
+
+1.2 Tile memory
+---------------
+
+The tile memory is written for this testbench, because the cocotbext-axi
+``AxiRam`` answers in order. It takes the local address below the node field,
+holds a byte image that starts from a fixed pattern of tile and address, and
+applies a write when its last W beat arrives. It answers SLVERR for every beat
+in the local page at 0xF000 and drops writes there, so that memory errors
+travel back to the requester. Its RTRACE of a beat is ARTRACE XOR bit
+AxSIZE of the beat address, and its BTRACE is AWTRACE, so that trace bits are
+predictable per beat after cutting. It echoes AxIDUNQ on BIDUNQ and RIDUNQ.
+
+The memory also checks the manager port: no ID is reused while its
+transaction is outstanding, IDs stay below CPL_ENTRIES, WLAST falls on the
+last beat of AWLEN, ``aridunq`` and ``awidunq`` are high, and ``awakeup`` is
+high at every AR and AW handshake.
+
+2. Reference model
+==================
+
+The model (``dv/axi/model``) is a Python package with its own unit tests
+(section 4.1). It predicts, for every transaction issued at a subordinate
+port, the response at that port, the fabric transactions that must reach the
+target tile's memory, and the register contents.
+
+.. table:: Model contents
+
+   ==================  ==========================================================
+   Module              Contents
+   ==================  ==========================================================
+   ``axi.py``          Transactions, legality of the stimulus, beat addresses and
+                       byte lanes for FIXED, INCR and WRAP with narrow sizes and
+                       unaligned starts, decode of the node field, the local
+                       errors and the cutting into fabric transactions
+   ``memory.py``       Image of every tile memory, the testbench memory's
+                       error page and trace rules
+   ``reference.py``    Order per ID, response prediction, write commit, matching
+                       of requests at the memory and the hazard checks
+   ``registers.py``    Error counters, status, first-error capture and interrupt
+   ==================  ==========================================================
+
+2.1 Checks at the subordinate port
+----------------------------------
+
+Transactions of one tile, direction and ID are kept in issue order. Each R
+beat and each B must belong to the oldest outstanding transaction of its ID.
+R must not switch to another transaction before RLAST. Every beat is checked
+for RRESP, RTRACE, RIDUNQ, RLAST and the data of its active byte lanes, and
+every B for BRESP, BTRACE and BIDUNQ. A transaction whose node field is
+outside the mesh expects DECERR, and a non-modifiable one longer than 7 read or
+5 write beats expects SLVERR, DECERR taking precedence. Either gets zero data
+on every beat or one B, with the trace bit of the request. An exclusive
+access expects the memory's response, as a normal access.
+
+A byte whose final value depends on an order that AXI leaves free holds the
+set of values it may take. A read expects, per byte, the committed value or
+the value of any write to that byte that was outstanding during the read.
+Writes of one tile and one ID to one address are ordered by the hazard rule,
+so only writes of different IDs or tiles leave a set. A write cut short by a
+reset leaves each of its bytes with the old value or any value that the write
+passed through, since a FIXED write can stop at a part boundary.
+
+2.2 Checks at the manager port
+------------------------------
+
+Every AR and every AW with its W beats at a tile memory must match an
+outstanding fabric transaction of the model: address, length, size, burst,
+CACHE, PROT, QOS, REGION and trace, and for writes the data on strobed bytes,
+the strobes and WTRACE of every beat. This checks the cutting of the
+datasheet beat by beat. A request that matches none is an error. When a
+transaction's first part reaches the memory, every earlier transaction of the
+same tile, direction and ID to the same node that is non-modifiable, or lies
+in the same 4 KB page, must have been answered by the memory in full (device
+and overlap order). A later part of a FIXED write must reach the memory only
+after the memory's B of the previous part.
+
+2.3 End of test
+---------------
+
+Every test waits for all responses and fails on any transaction left
+unanswered. It then compares every byte of every tile memory that the model
+has seen written against the image, and reads every register of every tile
+over APB against the model. OUTSTANDING and TAGS_IN_USE must read zero, which
+finds leaked records, tags and tracker entries.
+
+3. Running the tests
+====================
+
+The tests run with ``make -C dv/axi`` on the simulator named in the tool
+folder. The variables below select one run.
+
+.. table:: Make variables
+
+   ==========  ==========  ===================================================
+   Variable    Default     Meaning
+   ==========  ==========  ===================================================
+   TEST                    One test by name, or the regression when empty
+   MESH        2x2x2       Mesh size
+   SEED        1           Seed of the stimulus and of the memory latencies
+   POOLS       default     ``default`` or ``min`` (2 records, 2 tags per
+                           direction, 4 tracker entries)
+   BUILD_DIR   build/axi   Output folder
+   ==========  ==========  ===================================================
+
+``make -C dv/axi test`` runs the model's unit tests and the 2x2x2 regression
+on fixed seeds, and fails on any failed case, on a run without a results file
+and on an assertion message in a simulator log. ``make -C dv/axi perf`` runs
+the targets on 4x4x4. Each run writes ``results.xml``, ``sim.log``,
+``status`` and ``seconds`` into ``BUILD_DIR/run/SIM/TEST_MESH_SEED_POOLS``.
+Every 2x2x2 run is kept short, so that the regression fits a CI budget of about
+ten minutes with two simulations at a time. ``SIM=verilator`` selects the open
+simulator through cocotb's makefiles, for coverage. That path has not been run
+yet.
+
+A 4x4x4 simulation takes close to 4 GB of memory, so the perf runs are best
+made one at a time (``make -C dv/axi perf`` without ``-j``).
+
+4. Tests
+========
+
+4.1 Model unit tests
+--------------------
+
+``test_model_axi.py``, ``test_model_reference.py`` and
+``test_model_registers.py`` check the model against hand-worked cases: beat
+addresses and lanes of every burst type, the cutting of INCR, WRAP and FIXED
+bursts (37 read and 52 write parts for 256 beats of 4 bytes), the decode,
+order and interleaving faults, local errors, the memory image with strobes and
+free orders, the matching at the memory, the device, overlap and FIXED order
+faults, and the registers. ``test_ports.py`` compares the top's port list with
+the datasheet's port table and property table (A5).
+
+4.2 Mesh tests
+--------------
+
+Every test below runs with the checks of section 2. The regression runs each on
+2x2x2.
+
+.. table:: Mesh tests
+
+   =====================  ==========================================================
+   Test                   Stimulus and purpose
+   =====================  ==========================================================
+   smoke                  One-beat writes then reads between every pair of tiles
+   burst_types            INCR, WRAP and FIXED at every size with unaligned starts
+                          and random strobes, written then read back
+   long_bursts            4 KB bursts of 32-byte beats and 256-beat bursts of
+                          4-byte beats in both directions, more parts than tags
+                          (A2). With minimum pools only the 256-beat bursts run
+   random_traffic         Random bursts of every kind between all tiles on eight
+                          IDs, also with minimum pools
+   backpressure           Random bursts with half of all cycles paused on every
+                          channel of both ports and slow memories, also with
+                          minimum pools
+   same_id_streams        One ID streaming to one node and to many nodes
+   hazards                Same-ID device reads and writes to one node, same-ID
+                          overlapping writes, same-page writes of other IDs
+   single_id_reuse        One ID mixing 1-beat and 40-beat bursts to all nodes,
+                          so numbers are reused while successors wait (A3), at
+                          minimum and default pools
+   fixed_writes           FIXED writes of 6 to 16 beats to one address with the
+                          memory answering out of order, and the final memory
+                          checked (A4)
+   local_errors           DECERR and SLVERR between normal transactions of one
+                          ID, DECERR over SLVERR, exclusive accesses, counters
+                          and first-error capture
+   memory_errors          SLVERR from the memory on R per beat and on B
+   registers              Unmapped addresses, read-only registers, W1C, re-arming
+                          of the capture, interrupt enable, counters
+   reset_traffic          Two fabric resets with every tile busy, every port
+                          checked quiet in reset and the registers zero after
+                          it, then random traffic
+   reset_first_cycle      AR, AW with W, and an APB read presented in the first
+                          cycle after the interfaces leave reset, on every tile
+   wakeup                 AWAKEUP of the manager port against AWVALID and ARVALID,
+                          the subordinate's AWAKEUP held low
+   hotspot                Every tile reads and writes one slow tile memory that
+                          back-pressures every channel, so its tracker and
+                          staging fill, at default and minimum pools
+   long_backpressure      256-beat and 4 KB bursts between every tile and its
+                          farthest tile in both directions, with back-pressure on
+                          every channel, also with minimum pools
+   master_ram             Stock cocotbext-axi ``AxiMaster`` and ``AxiRam`` on every
+                          tile, concurrent writes and read-back on two IDs per tile,
+                          compared with the data written
+   zero_load              Section 5.2
+   read_throughput        Section 5.1, on 4x4x4 only
+   write_throughput       Section 5.1, on 4x4x4 only
+   =====================  ==========================================================
+
+An unmatched response packet (a tag not outstanding, or a kind or length that
+does not match it) cannot be caused from the AXI5 ports, because every
+response packet answers a request of the interface. The tests only check that
+CNT_UNMATCHED and its status bit stay zero. On the manager port the interface
+offers every transfer first, so the first-cycle test covers its subordinate
+port and APB.
+
+4.3 Review findings
+-------------------
+
+The findings of the design review of the interface are covered as follows.
+
+.. table:: Review findings and their checks
+
+   =======  ===============================================================
+   Finding  Check
+   =======  ===============================================================
+   A1       read_throughput and write_throughput on 4x4x4 (section 5.1)
+   A2       long_bursts at default and minimum pools, 256-beat bursts of
+            4-byte beats in both directions (37 read and 52 write parts)
+   A3       single_id_reuse at default and minimum pools
+   A4       fixed_writes at default and minimum pools, final memory checked
+   A5       ``test_ports.py``: no AWATOP, and the port list against the
+            datasheet's port and property tables
+   A6       Not a test of this plan: synthesis and layout of the block with
+            the register-file macros (make synth and make pnr)
+   =======  ===============================================================
+
+5. Targets
+==========
+
+5.1 Throughput
+--------------
+
+The throughput targets are measured on 4x4x4 between the manager of tile
+(0,0,0) and the memory of tile (1,1,0), two hops away, with every ready high
+and a memory of zero latency. The manager queues 48 bursts of 16 beats of 32
+bytes on four IDs, each burst in a 4 KB page of its own so that the hazard
+rule holds none back. The rate is the number of beats less one divided by the
+cycles from the first beat to the last, at R for reads and at W for writes,
+and is the figure judged against the target. The rate without the first and
+the last 32 beats is printed beside it. It runs higher for reads, because R
+drains data that waited in the read data buffer for its turn. A census of
+waiting handshakes at both tiles is printed with the result, to tell a slow
+memory from a slow interface.
+
+.. table:: Throughput targets
+
+   ================  ==========================  =========
+   Test              Measured at                 Target
+   ================  ==========================  =========
+   read_throughput   R of the manager's tile     0.75 beats per cycle
+   write_throughput  W of the manager's tile     0.6 beats per cycle
+   ================  ==========================  =========
+
+5.2 Zero-load cycle counts
+--------------------------
+
+The zero-load test sends one-beat and three-beat reads and writes, one at a
+time, between tiles two hops apart on an idle mesh, with every ready high. For
+a write, W is offered only after AW has been taken, as the datasheet's figure
+assumes. A probe samples both tiles in the middle of every cycle, so that a
+handshake counts in the cycle whose closing edge takes it, and records the
+first cycle of each event. Every leg of the datasheet's zero-load table is
+compared exactly, and so are the fabric legs F = 3(D+1) + 4 and the end-to-end
+counts 2F + M + 12 for reads and 2F + B + M + 9 for writes, with M measured at
+the memory.
+
+6. Results
+==========
+
+The results below were measured with the make targets named, on the simulator
+named in the tool folder.
+
+.. table:: Results
+
+   =========================================  ===========================  ==========
+   Make target                                Result                       Target
+   =========================================  ===========================  ==========
+   ``make -j2 -C dv/axi test``                51 model and port cases,     all pass
+                                              26 mesh runs, all passed,
+                                              9 minutes on a shared
+                                              8-core machine
+   ``make -C dv/axi perf``, read_throughput   0.833 beats per cycle at R   0.75
+                                              (0.875 without the first
+                                              and last 32 beats)
+   ``make -C dv/axi perf``, write_throughput  0.622 beats per cycle at W   0.6
+                                              (0.615 without the first
+                                              and last 32 beats)
+   ``make -C dv/axi perf``, zero_load         every leg of the zero-load   datasheet
+                                              table equal to the           section 10
+                                              datasheet, fabric legs 13,
+                                              end to end 41 and 43 (read,
+                                              1 and 3 beats) and 39 and
+                                              43 (write)
+   =========================================  ===========================  ==========
+
+7. Known issues
+===============
+
+No test of this plan fails at present, so the known-issues lists of the
+makefile are empty. The weaknesses below are known.
+
+* Only one seed of each test runs in the regression. A few more seeds of the
+  random, back-pressure, hotspot and reset tests were run by hand and passed.
+* Order at the subordinate port is checked per ID, and interleaving of R is
+  refused, but that a waiting transaction holds back the later ones of its
+  channel (datasheet section 6.3) is not checked, nor the class 0 turn of
+  section 8.1.
+* The write-one-to-clear meeting an error report in the same cycle, and error
+  reports of both paths in one cycle, are not provoked.
+* The coverage of the RTL by these tests has not been measured, and the
+  Verilator path of the makefile has not been run.
+* The throughput targets are measured at one seed and one pair of tiles.
+
+8. Open questions on the datasheet
+==================================
+
+The datasheet is read literally where it leaves a point open, and the
+questions below are open.
+
+* The B of a write cut into several parts carries the worst response of its
+  parts, but the datasheet does not say which part's BTRACE it carries. The
+  testbench memory gives BTRACE equal to AWTRACE on every part, so the point is
+  not exercised.
+* The request header has no lock field, so the memory never sees an exclusive
+  access, and the value of ``arlock`` and ``awlock`` on the manager port is not
+  stated. The tests do not check it.
+* WLAST is taken from the manager and not checked against AWLEN. What happens
+  when the two disagree is not stated, and the tests keep them consistent.
+* An error report is counted when the transaction is accepted or when it is
+  answered; the datasheet does not say which. The tests read the counters only
+  after the response.
+* A fabric reset in the middle of a FIXED write can leave the value of any
+  earlier part in memory. The datasheet does not say so; the model allows it.
