@@ -332,7 +332,8 @@ first. Neither is injected. Such a transaction takes a record but no tag, and
 keeps its place in the order of its ID like any other. A read gets all N beats
 on R with zero data and the error response, and RTRACE equal to ARTRACE. A
 write has all its W beats accepted and dropped, and one B with the error and
-BTRACE equal to AWTRACE. Each one is counted (section 9).
+BTRACE equal to AWTRACE. Each one is counted when its transaction is taken
+into a record, before its response is given (section 9).
 
 6.5 Writes
 ----------
@@ -364,7 +365,9 @@ other. The memory may complete entries in any order and may interleave R beats
 of different IDs. A response packet is offered for injection when its entry's
 read data or B is complete, and the entry is freed when the last beat of that
 packet is taken by injection. The completer returns RRESP, BRESP, RTRACE and
-BTRACE as the memory gives them.
+BTRACE as the memory gives them. AWLOCK and ARLOCK are driven low, because the
+request header carries no lock field and exclusive accesses complete as normal
+accesses.
 
 Class 0 ready is high only while at least two tracker entries and at least ten
 staging beats are free, counted after the beats of the previous cycle. The
@@ -642,6 +645,10 @@ low no port accepts a transfer: every ready and valid output is low, PREADY is
 low and irq_o is low. All records, tags, tracker entries, buffered data and
 register contents are lost. After reset every pool is free and every register
 holds its reset value of zero.
+
+A reset in mid-traffic can leave part of a write in the tile memory: the
+parts that reached it before the reset stay written, and no B is given for
+them. The same holds at every completer for parts that other tiles sent.
 
 13 Protocol model
 =================

@@ -89,3 +89,69 @@ The table lists every finding with its severity and where it is covered.
                                                             0.426 with the change, 0.377 to 0.407         MESH=4x4x4, seeds 1 and 11 to
                                                             without)                                      15
    ===  ========================================  ========  ============================================  ==============================
+
+2. Class buffers and per-class flow control
+============================================
+
+The revision that shares each message class's storage between its two epoch
+VCs, and adds the per-class ingress space and egress class ready at the local
+port, was reviewed before its RTL by one reviewer who had only the
+requirements and the revised plan. The reviewer worked overflow of the shared
+slots, progress of each epoch set, the credit loop, the drain bound and the
+ingress space at a flip through the plan, and found them sound. The findings
+are listed in the table below.
+
+.. table:: Findings of the class buffer review
+
+   ===  ========================================  ========  ============================================  ==============================
+   No.  Failing case                              Severity  Fix                                           Covered by
+   ===  ========================================  ========  ============================================  ==============================
+   N1   Four two-flit packets parked in one VC    High      Every buffer entry holds its own header       vc_park_deep test in the
+        overflow a three-entry header queue, so                                                           default and THERMAL_EN = 0
+        a packet is misrouted                                                                             builds
+   N2   Class ready sampled one cycle before the  High      The interface specification gives the         class_ready_sweep test
+        head is presented lets the egress pick              sampling cycle, and a tile holds ready only
+        a packet for a full tile                            while it has room for every packet that may
+                                                            already be picked
+   N3   After a flip the new VC can have only     Medium    None to the rule (five guaranteed slots       flip_transient test on 4×4×4
+        two slots while the old VC holds eight              would need thirteen per class). The
+                                                            specification states the transient
+   N4   Class 0 back-pressure and the throttle    Medium    None needed, since the floor is never zero.   drain_tile_hold test
+        hold the drain open                                 The specification states the delay
+   N5   Whole-packet admission caps a source      Low       The specification states the rate, and only   space_source test
+        below one flit per cycle                            class 0 needs whole-packet admission
+   ===  ========================================  ========  ============================================  ==============================
+
+3. AXI5 network interface
+=========================
+
+The plan of the AXI5 network interface was reviewed before its RTL by one
+reviewer who had only the requirements, the node plan and the interface plan.
+The reviewer worked ordering, tags, flow control and the budgets through it,
+and found that the write request header fits in one beat (244 of 256 bits)
+and that the one-cycle ID compare over 32 entries fits the clock. The
+findings are listed in the table below. The cases that the protocol model
+found afterwards are given in the interface datasheet (protocol model
+section), each with its test.
+
+.. table:: Findings of the AXI5 network interface review
+
+   ===  ========================================  ========  ============================================  ==============================
+   No.  Failing case                              Severity  Fix                                           Covered by
+   ===  ========================================  ========  ============================================  ==============================
+   A1   Whole-packet admission of responses       High      Class 1 packets start on any non-zero         read_throughput and
+        limits reads of 16-beat bursts to 0.59              ingress space. Class 0 keeps whole-packet     write_throughput tests on
+        beats per cycle                                     admission, and the write target is 0.6        4×4×4 (make -C dv/axi perf)
+   A2   Write tags held until B hang a 256-beat   High      One record per AXI transaction, and part      long_bursts test with the
+        burst of 52 parts against 32 tags                   tags freed at their response (writes) or      default and minimum pools
+                                                            when their data has left on R (reads)
+   A3   Chaining on a recycled record number      Medium    A waiting bit per record, cleared by its      single_id_reuse test, message
+        deadlocks one ID                                    predecessor's release through a successor     model with two records
+                                                            pointer
+   A4   A FIXED write cut into parts at one       Medium    Each later part of a FIXED write leaves       fixed_writes test, message
+        address can reach memory out of order               only after the previous part's response       model
+   A5   A refused atomic transaction owes R       Medium    The port has no AWATOP, and the property      Port list check of the
+        beats that never come                               Atomic_Transactions is False                  interface's verification
+   A6   The data buffers would be twice the       Budget    Both buffers sit behind the RAM wrapper on    make synth-axi (twelve macros)
+        node's flops                                        the PDK's 1R1W register-file macros
+   ===  ========================================  ========  ============================================  ==============================
