@@ -30,9 +30,20 @@ set tile_in_min   40
 set tile_out_max  1050
 set tile_out_min  -40
 
+# The AXI5 network interface admits a packet combinationally from the ingress
+# space and returns its first beat in the same cycle. The space must be valid
+# by 1,250 ps, which leaves 1,875 ps to the interface, and the beat arrives at
+# 1,650 ps.
+set space_out_max  1875
+set space_out_min  -40
+set ingress_in_max 1650
+set ingress_in_min 40
+
 # Ports are picked by name, inputs ending in _i and outputs in _o. A pattern
-# that matches nothing raises an error, which fails make synth, so no port is
-# left untimed by a typo.
+# that matches nothing raises an error, which fails make synth, and so does a
+# port that no pattern picks, so no port is left untimed.
+set budgeted {}
+
 proc ports_of {patterns} {
   set ports {}
   foreach pattern $patterns {
@@ -46,23 +57,29 @@ proc ports_of {patterns} {
 }
 
 proc input_budget {patterns max min} {
+  global budgeted
   set ports [ports_of $patterns]
   set_input_delay -clock clk -max $max $ports
   set_input_delay -clock clk -min $min $ports
+  lappend budgeted {*}$ports
 }
 
 proc output_budget {patterns max min} {
+  global budgeted
   set ports [ports_of $patterns]
   set_output_delay -clock clk -max $max $ports
   set_output_delay -clock clk -min $min $ports
+  lappend budgeted {*}$ports
 }
 
 input_budget  {link_flit_i* link_credit_i* sb_i*} $link_in_max  $link_in_min
 output_budget {link_flit_o* link_credit_o* sb_o*} $link_out_max $link_out_min
 
-input_budget  {s_axis_tvalid_i s_axis_tdata_i* s_axis_tlast_i s_axis_tdest_i* s_axis_tuser_i*
-               m_axis_tready_i psel_i penable_i pwrite_i paddr_i* pwdata_i* pstrb_i*
-               pprot_i*} $tile_in_max $tile_in_min
+input_budget  {s_axis_tvalid_i s_axis_tdata_i* s_axis_tlast_i s_axis_tdest_i* s_axis_tuser_i*} \
+              $ingress_in_max $ingress_in_min
+input_budget  {m_axis_tready_i m_axis_class_ready_i* psel_i penable_i pwrite_i paddr_i* pwdata_i*
+               pstrb_i* pprot_i*} $tile_in_max $tile_in_min
+output_budget {s_axis_space_o*} $space_out_max $space_out_min
 output_budget {s_axis_tready_o m_axis_tvalid_o m_axis_tdata_o* m_axis_tlast_o m_axis_tid_o*
                m_axis_tuser_o* prdata_o* pready_o pslverr_o irq_o} $tile_out_max $tile_out_min
 
@@ -78,6 +95,14 @@ set_false_path -from [get_ports node_coord_i*]
 # The reset is released synchronously by the mesh. Its recovery and removal
 # are checked after the reset tree is built in layout.
 set_false_path -from [get_ports rst_ni]
+lappend budgeted {*}[get_ports {temp_code_i* node_coord_i* rst_ni clk_i}]
+
+# Every port has a budget
+foreach port [concat [all_inputs] [all_outputs]] {
+  if {[lsearch -exact $budgeted $port] < 0} {
+    error "sw_node.sdc: port [get_full_name $port] has no budget"
+  }
+}
 
 # ----------------------------------------------------------------------------
 # Drive and load

@@ -3,7 +3,7 @@
 # ============================================================================
 
 # Units are picoseconds, as in the ASAP7 libraries. The same file serves every
-# unit: it names only the clock port and constrains all other ports alike.
+# unit: it constrains all ports alike but the clock and the NI's stream ports.
 
 # ----------------------------------------------------------------------------
 # Clock
@@ -38,6 +38,23 @@ set_input_delay  -clock clk -max $in_max  $data_inputs
 set_input_delay  -clock clk -min $in_min  $data_inputs
 set_output_delay -clock clk -max $out_max [all_outputs]
 set_output_delay -clock clk -min $out_min [all_outputs]
+
+# The NI's ingress space and stream inputs are ports of the node as well, and
+# the AXI5 network interface admits a packet from the space in the same cycle.
+# They keep the node's budgets, which are tighter than those above: the space
+# is valid by 1,250 ps and the ingress beat arrives at 1,650 ps.
+set space_out_max  1875
+set ingress_in_max 1650
+set space_ports    [get_ports -quiet s_axis_space_o*]
+set ingress_ports  [get_ports -quiet {s_axis_tvalid_i s_axis_tdata_i* s_axis_tlast_i
+                                      s_axis_tdest_i* s_axis_tuser_i*}]
+if {[llength $space_ports] > 0} {
+  if {[llength $ingress_ports] == 0} {
+    error "sw_unit.sdc: the ingress space has no stream inputs beside it"
+  }
+  set_output_delay -clock clk -max $space_out_max  $space_ports
+  set_input_delay  -clock clk -max $ingress_in_max $ingress_ports
+}
 
 # ----------------------------------------------------------------------------
 # Drive and load
