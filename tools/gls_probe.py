@@ -4,7 +4,7 @@
 # =============================================================================
 """Writes SystemVerilog assigns that read RTL register bits out of the flat
 netlist, from the register record of the synthesis tool. Each probe is given
-as SIGNAL=SOURCE:WIDTH, for example ctrl_state=g_thermal.u_ctrl.word_q:25.
+as SIGNAL=SOURCE:WIDTH, for example ctrl_state=u_regulation.g_thermal.u_ctrl.word_q:25.
 Fails on any bit that the record does not place."""
 
 import argparse
