@@ -26,7 +26,7 @@ help:
 	@echo "make lint     Verilator -Wall and slang on every shipped build and the AXI5 NI"
 	@echo "make elab     synthesis-tool elaboration checks on every shipped build and the AXI5 NI"
 	@echo "make test     regression; TEST=name MESH=XxYxZ SEED=n SIM=... for one test"
-	@echo "make perf     saturation breakdown, load sweep and Th_B saturation on 4x4x4"
+	@echo "make perf     node saturation, load sweep, Th_B saturation and AXI5 NI targets on 4x4x4"
 	@echo "make coverage line, branch and cover-point coverage under Verilator"
 	@echo "make formal   SymbiYosys proofs of the units at small sizes"
 	@echo "make synth    synthesis and timing of the full-size node"
@@ -121,6 +121,7 @@ endif
 # Performance runs on 4x4x4, outside CI
 perf:
 	$(MAKE) -C dv perf
+	$(MAKE) -C dv/axi perf
 
 # ----------------------------------------------------------------------------
 # Coverage and formal proofs
