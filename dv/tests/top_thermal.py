@@ -12,6 +12,7 @@ from sw_model.routing import MODE_THB, MODE_TRB, pack_coord
 from sw_model.thermal import ThermalPlant
 from top_ni import (
     REG_CTRL_STATUS,
+    REG_IRQ_ENABLE,
     REG_IRQ_STATUS,
     REG_SAMPLE_PERIOD,
     REG_STATE,
@@ -781,7 +782,8 @@ async def thermal_throttle_loop(dut):
     code, so routing cannot cool the mesh. The controller walks L_th down to 0
     and throttles, THROTTLE is raised, the hottest node keeps injecting but at
     no more than the floor allows, and after the load stops the loop pops back
-    to Tr_B with the throttle off."""
+    to Tr_B with the throttle off. The throttle may also engage earlier through
+    the drain-stall row, when a hot sample meets a change still unconfirmed."""
     env = MeshEnv(dut)
     needs_thermal(env)
     await env.start()
@@ -796,6 +798,7 @@ async def thermal_throttle_loop(dut):
     floor = 16
     await configure(env, t_l, t_s, 64)
     await env.apb_write(ROOT, REG_THROTTLE_FLOOR, floor)
+    await env.apb_write(ROOT, REG_IRQ_ENABLE, IRQ_THROTTLE | IRQ_DRAIN_STALL)
     stop = {"now": False}
     loop = cocotb.start_soon(env.thermal_loop(plant, 32, stop))
 
@@ -804,14 +807,52 @@ async def thermal_throttle_loop(dut):
     feeders = [cocotb.start_soon(backlog(env, k, unload, lambda n: (n + 1) % env.num_nodes,
                                          length=4))
                for k in range(env.num_nodes)]
-    await wait_word(env, lambda w: w.throttle, 60000, "throttle from the closed loop")
+    throttle_on = await wait_word(env, lambda w: w.throttle, 60000,
+                                  "throttle from the closed loop")
     failures = []
     word = env.ctrl_word
-    if (word.mode, word.lth) != (MODE_THB, 0):
-        failures.append("throttle engaged at %s, not at Th_B with L_th 0" % (word,))
+    status = await env.apb_read(ROOT, REG_CTRL_STATUS)
     irq = await env.apb_read(ROOT, REG_IRQ_STATUS)
     if not irq & IRQ_THROTTLE:
         failures.append("IRQ_STATUS 0x%08x without THROTTLE" % irq)
+    if int(dut.g_tb[ROOT].irq.value) != 1:
+        failures.append("irq_o low with THROTTLE set and enabled")
+    stall_line = "no drain stall"
+
+    # Throttle through the drain-stall row
+    if not word.drained:
+        sampled = status >> 16 & 0x3FF
+        if not status & STATUS_STALL:
+            failures.append("throttle with the change unconfirmed, CTRL_STATUS 0x%08x "
+                            "without drain stall" % status)
+        if not irq & IRQ_DRAIN_STALL:
+            failures.append("throttle with the change unconfirmed, IRQ_STATUS 0x%08x "
+                            "without DRAIN_STALL" % irq)
+        if sampled <= t_l:
+            failures.append("drain stall on a sampled maximum of %d, T_L %d" % (sampled, t_l))
+
+        # The pending drain still meets the bound of its last old tail
+        flip = max(cycle for cycle, old, new in env.ctrl_events
+                   if cycle <= throttle_on and new.epoch != old.epoch)
+        drained = await wait_word(env, lambda w: w.drained, 60000, "drain after the stall")
+        tail = last_old_tail(env, word.epoch ^ 1, flip)
+        latency = drained - max(flip, tail if tail is not None else flip)
+        stall_line = ("drain stall at %s: flip at %d, throttle at %d, last old tail at %s, "
+                      "drained at %d, latency %d, bound %d"
+                      % ((word.mode, word.lth), flip, throttle_on, tail, drained, latency,
+                         drain_bound(env)))
+        env.log.info(stall_line)
+        if latency > drain_bound(env):
+            failures.append("drain after the stall took %d cycles, bound %d"
+                            % (latency, drain_bound(env)))
+    elif (word.mode, word.lth) != (MODE_THB, 0):
+        failures.append("throttle engaged at %s, neither at Th_B with L_th 0 nor with a "
+                        "change unconfirmed" % (word,))
+
+    # The loop still reaches Th_B with L_th 0 under the throttle
+    await wait_word(env, lambda w: (w.mode, w.lth) == (MODE_THB, 0) and w.throttle, 60000,
+                    "Th_B with L_th 0 and the throttle on")
+    end_word = env.ctrl_word
 
     # Injection of the hottest node while the throttle holds
     codes = plant.codes()
@@ -826,10 +867,10 @@ async def thermal_throttle_loop(dut):
             accepted["hot_cycles"] += 1
     accepted["flits"] = env.node_accepted[hottest] - first
     limit = windows * floor + 16
-    line = ("idle code %d busy code %d T_L %d T_S %d; throttle at %s; node %d injected %d "
-            "flits in %d cycles (%d of them hot and throttled), limit %d"
-            % (idle, busy, t_l, t_s, word, hottest, accepted["flits"], 256 * windows,
-               accepted["hot_cycles"], limit))
+    line = ("idle code %d busy code %d T_L %d T_S %d; throttle at %s, end state %s; node %d "
+            "injected %d flits in %d cycles (%d of them hot and throttled), limit %d"
+            % (idle, busy, t_l, t_s, word, end_word, hottest, accepted["flits"],
+               256 * windows, accepted["hot_cycles"], limit))
     env.log.info(line)
     if accepted["hot_cycles"] == 256 * windows and accepted["flits"] > limit:
         failures.append("hottest node injected %d flits, limit %d" % (accepted["flits"], limit))
@@ -845,7 +886,11 @@ async def thermal_throttle_loop(dut):
                     "return to Tr_B")
     stop["now"] = True
     await loop
-    write_measurement("thermal_throttle_loop", [line])
+    status = await env.apb_read(ROOT, REG_CTRL_STATUS)
+    if status & STATUS_STALL:
+        failures.append("CTRL_STATUS 0x%08x keeps drain stall after a sample below T_S"
+                        % status)
+    write_measurement("thermal_throttle_loop", [line, stall_line])
     env.check()
     if failures:
         raise TestFailure("; ".join(failures))
