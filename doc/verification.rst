@@ -74,6 +74,22 @@ never wait on received packets, and they may pause inside a packet where a
 test asks for it. Sinks accept every delivered packet, with TREADY held high
 or dropped at random with a given probability per cycle.
 
+The tests of the per-class flow control (``dv/tests/class_flow.py``) add
+three models of a tile. The space source drives a node's slave port itself.
+It reads ``mesh_s_axis_space`` 1 ns after the clock edge, when the registered
+value of the cycle has settled, and in that same cycle offers a class 0
+packet only when the space of its class covers the whole packet and a class 1
+packet on any non-zero space (datasheet, section 6.5). Once started, the
+beats of a packet follow one per cycle. The egress tile watches a node's
+master port and drives its bits of ``mesh_m_axis_class_ready``, which start
+high. Every head must have been picked in the cycle before it is presented,
+with its class ready high in that cycle, and a head of a class whose room the
+tile has used up is an error (datasheet, section 6.6). The space check runs
+on every node at once. A non-zero space is an error inside a packet, with
+TREADY low or above eight, and once a first beat is accepted with space s,
+TREADY must stay high for its next s − 1 beats while they are offered one per
+cycle.
+
 1.4 Node testbench
 ------------------
 
@@ -83,7 +99,8 @@ at (1,0,0) with the parameters of a 2×2×2 mesh. Its neighbors are West
 links, credits and sideband links are split into plain fields in one generate
 scope per port, ``g_link[p]``. The tests (``dv/tests/top_node.py``) act as the
 six neighbors from one loop that runs once per cycle. They send a flit only
-against their own credit count, return a credit for every flit the node sends
+when the sending rule of the datasheet (section 3.2) allows it on their own
+outstanding counts, return a credit for every flit the node sends
 unless a test withholds it, and drive the parent's state word on the West
 sideband input. The other sideband inputs are held at zero, as in the mesh.
 The reset is released 1 ns after a clock edge, as from the mesh's reset
@@ -104,7 +121,7 @@ opens a window with ``start()`` and ``stop()``. In every cycle of the window
 it reads a few packed vectors of each router, its switch allocator and its NI
 ingress through their hierarchical names, with no net added to the RTL. A net
 that is missing stops the test with its name. The monitor also rebuilds the
-output selection of every head granted a VC from the previous cycle's credits,
+output selection of every head granted a VC from the previous cycle's free counts,
 and the test fails if the rebuilt choice differs from the router's or an idle
 output cannot be explained. Both mean that the monitor no longer matches the
 RTL. Setting ``SW_PERF_MONITOR=0`` in the environment turns it off, which is
@@ -147,10 +164,15 @@ picked another input is a dropped speculative winner. The monitor therefore
 also counts every front flit once per idle output it could use, with its own
 reason, and reports how many stage A picks were switched elsewhere.
 
-An output-cycle without credit is further split by the neighbor's input VCs
-that the missing credits stand for. Either every such VC holds five flits, or
-at least one credit or flit is still in flight. The local output's credits
-stand for the NI egress buffer and are counted apart.
+An output-cycle without credit is one where the free count of the sending
+rule (datasheet, section 3.2) is zero for the flit's output VC. It is further
+split by the neighbor's class buffers that the missing credits stand for.
+Either every such VC already holds all that the rule allows (eight flits, or
+as many as leave the other epoch VC of its class its own count or its two
+guaranteed slots within the class's ten), or at least one credit or flit is
+still in flight. The monitor reads the counts of the class buffers of the
+neighbor's input unit. The local output's credits stand for the NI egress
+class buffers and are counted apart.
 
 For every node and cycle with TREADY low the NI ingress is classified as
 waiting for a credit of its VC with a beat of the open packet held, waiting
@@ -185,6 +207,9 @@ The model is the Python package ``sw_model`` (``dv/model``).
                      first-order time constant, fed by each node's forwarded flits
    ``packets``       Header, tag and packet formats, and packet numbering
    ``scoreboard``    Delivery, hop, path and drain checks
+   ``flow``          Sending rule and free count of section 3.2, the start period of a source
+                     that waits for the ingress space (section 6.5), derived cycle by cycle
+                     from the rule, and the rate of a new VC past a full old VC
    ================  ============================================================================
 
 2.1 Scoreboard checks
@@ -323,7 +348,8 @@ The top-level tests are listed below.
                                          at egress, from one source, from two merging sources and
                                          with alternating classes
    saturation            4×4×4           Accepted flits per node per cycle in Tr_B under uniform    Throughput target
-                                         random 2 to 8-flit packets at saturation, at least 0.45
+                                         random 2 to 8-flit packets at saturation, at least 0.45,
+                                         over a 1,200-cycle window after 400 cycles of warm-up
    transpose             4×4×4           Transpose and layer-mirror permutation                     Delivery under permutation
    hotspot               4×4×4           30 % of packets to one top-layer node                      Delivery under congestion
    ni_errors             2×2×2, also     Runts, over-long packets and bad destinations mixed with   Ingress errors, review
@@ -417,17 +443,18 @@ The tests on the node testbench are listed below.
                                          the first cycle, one credit per flit, THROTTLE set; a
                                          pulse during reset is not taken; the partial to the
                                          parent and the adoption of a new epoch
-   node_credits          2×2×2           Five flits per VC leave without credits, the other VC      Credit protocol, section 3.2
-                                         keeps its own five, a credit returned in cycle c gives
-                                         the next flit on the link in c+3; with TREADY low the
-                                         input VC takes no more than its credits allow, and all
-                                         credits come home
+   node_credits          2×2×2           Eight flits of one VC leave with no credit back and the    Credit protocol, section 3.2
+                                         ninth waits, the other class keeps its own buffer, a
+                                         credit returned in cycle c gives the next flit on the
+                                         link in c+3; with TREADY low the input VC takes no more
+                                         than the sending rule allows, and no flit is left
+                                         outstanding
    node_reset_traffic    2×2×2           Reset with traffic and backpressure on the AXI ports and   Reset requirements, section 11
                                          three links; every valid, TREADY and PREADY low from the
-                                         moment rst_ni falls; afterwards five flits per VC leave
-                                         each output with no credit back, five flits per VC are
-                                         taken on every input at once, and all traffic is
-                                         delivered
+                                         moment rst_ni falls; afterwards eight flits per VC leave
+                                         each output with no credit back out of sixteen offered,
+                                         eight flits per VC are taken on every input at once,
+                                         and all traffic is delivered
    node_err_long         2×2×2           65,533 nine-beat packets to the node itself, one beat per  Counter saturation, sections
                                          cycle, then four more one at a time: ERR_LONG reaches      6.3 and 10
                                          0xFFFF and stays there; status bit and irq_o as in
@@ -456,7 +483,7 @@ The first cycle out of reset is tested on each port as follows.
                                                                  IRQ_ENABLE
    Router link inputs    node_first_cycle                        Head flits on two ports are taken and forwarded
    Credit outputs        node_first_cycle                        A credit for each of those flits
-   Link outputs          node_credits, node_reset_traffic        Five flits per VC from full credits
+   Link outputs          node_credits, node_reset_traffic        Eight flits per VC with none outstanding
    Credit inputs         none                                    No flit is outstanding after reset, so a credit
                                                                  cannot legally arrive in the first cycle
    Sideband input        node_first_cycle                        A throttle pulse sets THROTTLE
@@ -470,7 +497,8 @@ reset values and the fields used by the tests against the testbench's map.
 The model tests (pytest, ``dv/tests/test_model_*.py``) check the routing
 function against worked cases of each rotation and vertical rule, the
 deadlock check of section 2.2, the regulation table with held changes and the
-throttle, the thermal plant against Eq. (1) and (2), and that the scoreboard
+throttle, the thermal plant against Eq. (1) and (2), the start period of a
+space source against max(L, 2L − 4) for every length, and that the scoreboard
 flags each kind of fault it is meant to find.
 
 The tests of the thermal regulation are listed below.
@@ -522,6 +550,66 @@ The tests of the thermal regulation are listed below.
                                          state word return to reset values, traffic resumes
    ====================  ==============  =========================================================  ===============================
 
+The class buffers and the per-class flow control of the local port are
+tested as below (``dv/tests/top_class.py``).
+
+.. table:: Class buffer and flow control tests
+
+   ====================  ==============  =========================================================  ===============================
+   Test                  Regression      Checks                                                     Covers
+   ====================  ==============  =========================================================  ===============================
+   vc_park_deep          2×2×2, also     Twelve two-flit packets from (0,0,0) to a blocked          Review finding N1,
+                         without         (1,0,0): the link carries exactly 17 flits with TREADY     section 2.2
+                         thermal         low (eight in the egress, one in its output stage, eight
+                                         in the West input VC, so four heads per VC) and 16 with
+                                         class 0 ready low, and the source's 24 beats are all
+                                         accepted. Then seven sources park two-flit packets to
+                                         the blocked node and to others behind it, so that the
+                                         parked heads differ, and every header is checked on
+                                         every hop and at the egress after the release. Class 1
+                                         packets to the node are all delivered while class 0
+                                         ready is held low
+   class_ready_sweep     2×2×2           Seven space sources keep a backlog of both classes to one  Review finding N2,
+                                         tile, which lowers class 0 ready for 24 cycles at an       section 6.6
+                                         offset from -3 to +3 cycles from the tail of the class 0
+                                         packet it receives, at least three times per offset,
+                                         with room for one more packet. Every head must follow a
+                                         pick cycle with its ready high, no class 0 packet may
+                                         exceed the room, and class 1 must be delivered while
+                                         class 0 is low
+   flip_transient        4×4×4           The old class 0 VC of (0,0,0).East holds eight flits       Review finding N3,
+                                         behind a blocked tile at (2,0,0) at a flip, and the new    sections 3.2 and 6.5
+                                         VC must carry 0.4 ± 0.02 flits per cycle on that link
+                                         over 250 cycles. Then a flip under saturation: the
+                                         accepted rate per node is measured in 100-cycle bins,
+                                         of all beats for 300 cycles before the flip and of
+                                         new-epoch beats for 600 cycles after it, every node
+                                         must accept new-epoch beats, and the space check runs
+                                         on every NI all along
+   drain_tile_hold       2×2×2           A server tile with three request slots answers class 0     Review finding N4,
+                                         requests one per 40 cycles with class 1 responses and      sections 6.6 and 9
+                                         lowers class 0 ready while fewer than two slots are
+                                         free. After a flip, a cool sample leaves a change held,
+                                         and a hot sample at the server turns the throttle on
+                                         with a floor of 2. The drain must complete, the held
+                                         change follow in the next cycle as the regulation model
+                                         predicts, and the server inject no more than the floor
+                                         allows
+   space_source          2×2×2           A space source sends runs of ten equal packets to its      Review finding N5,
+                                         East neighbor. The start period must be max(L, 2L − 4)     section 6.5
+                                         cycles ± 0.25 for class 0 and L for class 1, for every
+                                         length L from 2 to 8. With class 0 ready low at the
+                                         destination, class 1 keeps one beat per cycle while
+                                         class 0 waits at the source. TREADY never falls inside
+                                         a class 0 packet, and inside a class 1 packet only
+                                         after the beats its space covered
+   ====================  ==============  =========================================================  ===============================
+
+The regulation model predicts the held change of drain_tile_hold from the
+same samples (hot, cool, hot), and the expected link counts of vc_park_deep
+follow from the class buffer sizes of the datasheet's section 2.2 and the
+sending rule of section 3.2.
+
 Every test also checks each change of the root's state word as it happens: a
 routing change must be a move of the regulation table, flip the epoch, follow
 a confirmed drain and clear the drained bit, and the word after reset must be
@@ -540,7 +628,10 @@ simulator, by the make target given with each.
    ================================  ==================  ==================  =====================================================
    Zero-load head latency, D = 0     7 cycles            7                   ``make test TEST=latency MESH=4x4x4``
    Zero-load head latency, D = 9     34 cycles           34                  ``make test TEST=latency MESH=4x4x4``
-   Saturation throughput, Tr_B       0.45 flits/node/c   0.404 (not met)     ``make test TEST=saturation MESH=4x4x4``
+   Saturation throughput, Tr_B       0.45 flits/node/c   0.460               ``make test TEST=saturation MESH=4x4x4``
+   Class 0, 8 beats, space source    12 cycles/packet    12.00               ``make test TEST=space_source``
+   Class 1, space source             1 beat/cycle        1.000               ``make test TEST=space_source``
+   New VC past a full old VC         0.4 flits/cycle     0.384               ``make test TEST=flip_transient MESH=4x4x4``
    One VC, one class, per link       1 flit/cycle        1.000               ``make test TEST=stream``
    Two VCs, two classes, per link    1 flit/cycle        1.000               ``make test TEST=stream``
    Drain, idle network, 2×2×2        16 cycles           11                  ``make test TEST=drain_latency``
@@ -551,22 +642,61 @@ simulator, by the make target given with each.
    ================================  ==================  ==================  =====================================================
 
 Every distance from 0 to 9 on 4×4×4 gives exactly 3(D+1)+4 cycles. Each run
-writes its figures to ``measurements.txt`` in its run folder.
+writes its figures to ``measurements.txt`` in its run folder. With the class
+buffers the latency, stream, 2×2×2 drain and throttle runs gave the figures
+of the table again. The 4×4×4 drain rows were measured on release 1.0 and
+have not been run again. The saturation row at seed 1 was
+measured with the bandwidth-loss monitor turned off (``SW_PERF_MONITOR=0``),
+which does not change the mesh.
+
+The space source (section 1.3) gave the start periods below on an idle
+2×2×2 mesh, from (0,0,0) to its East neighbor, for runs of ten packets
+(``make test TEST=space_source``). The datasheet's figure for class 0 is
+max(L, 2L − 4) cycles (section 6.5). Class 1 starts on any non-zero space and
+streams at one beat per cycle.
+
+.. table:: Start period of a space source, cycles per packet
+
+   =====  =======  =========  =======  =========
+   Beats  Class 0  Datasheet  Class 1  Expected
+   =====  =======  =========  =======  =========
+   2      2.00     2          2.00     2
+   3      3.00     3          3.00     3
+   4      4.00     4          4.00     4
+   5      6.00     6          5.00     5
+   6      8.00     8          6.00     6
+   7      10.00    10         7.00     7
+   8      12.00    12         8.00     8
+   =====  =======  =========  =======  =========
+
+With class 0 ready low at the destination, class 1 kept 1.000 beats per cycle
+while nine class 0 packets waited at the source. TREADY never fell inside a
+class 0 packet. One class 1 packet of eight beats, started on a space of one
+while class 0 still shared the link, waited five cycles after its covered
+beat, which the datasheet allows.
+
+In flip_transient the new class 0 VC on (0,0,0).East, behind an old VC that
+held eight flits, carried 0.384 flits per cycle over 250 cycles against the
+datasheet's 0.4, with eight-beat packets from one backlogged source. The test
+accepts 0.4 ± 0.02. The shortfall of about one cycle per packet was not
+investigated further.
 
 5.1 Where saturation bandwidth is lost
 --------------------------------------
 
 The performance runs below are not part of the regression because each takes
-several minutes on 4×4×4. ``make -C dv perf`` runs all three, and each also
-runs alone with ``make test TEST=name MESH=4x4x4 SEED=11``.
+several minutes on 4×4×4. ``make -C dv perf`` runs them, the saturation test
+at seeds 11 to 15 and the other two at seed 11, and each also runs alone with
+``make test TEST=name MESH=4x4x4 SEED=n``.
 
 .. table:: Performance runs
 
    ==============  ===================================================================================
    Test            Measures
    ==============  ===================================================================================
-   saturation      The saturation test of the regression at seed 11, with the bandwidth-loss monitor
-                   (section 1.5) over its 1,200-cycle window
+   saturation      The saturation test of the regression at seeds 11 to 15, with the bandwidth-loss monitor
+                   (section 1.5) over its 1,200-cycle window. Every source is backlogged from reset,
+                   and the window opens after 400 cycles of warm-up
    load_sweep      Open-loop Bernoulli injection of uniform random 2 to 8-flit packets of both classes
                    at 0.1 to 0.6 flits/node/cycle, each point 300 cycles of warm-up and a 1,000-cycle
                    window, then drained. Accepted load and mean latency from creation to tail
@@ -580,41 +710,70 @@ runs alone with ``make test TEST=name MESH=4x4x4 SEED=11``.
                    confirmed before the next sample and the throttle stays off. There is no target
    ==============  ===================================================================================
 
-The breakdown of the saturation run on the committed RTL is given below
-(``make test TEST=saturation MESH=4x4x4 SEED=11``, 0.407 flits/node/cycle
-accepted). Of 422,048 connected output-cycles in the window, 35.9 % carried a
-flit, 39.7 % were idle with no front flit that could use them, and 24.3 %
-were idle while one could.
+Saturation throughput in Tr_B on 4×4×4 at six seeds is listed below (``make
+test TEST=saturation MESH=4x4x4 SEED=n``; seed 1 runs in the regression and
+seeds 11 to 15 in ``make perf``). Every run uses the same 400-cycle warm-up
+and 1,200-cycle window. The target of 0.45 is met at four seeds and missed at
+seeds 12 and 15, so it is not met. The mean is 0.459. The release 1.0 figures
+are those of section 5.2.
+
+.. table:: Saturation throughput by seed, 4×4×4, accepted flits/node/cycle
+
+   ====  =============  ===========  ==========================
+   Seed  Class buffers  Release 1.0  Injection of one node
+   ====  =============  ===========  ==========================
+   1     0.460          0.404        not recorded
+   11    0.472          0.407        0.242 to 0.701
+   12    0.432          0.386        0.245 to 0.664
+   13    0.488          0.377        0.272 to 0.739
+   14    0.483          0.386        0.310 to 0.685
+   15    0.421          0.383        0.164 to 0.629
+   ====  =============  ===========  ==========================
+
+At seeds 12 and 15, 61.7 % and 61.9 % of the idle output-cycles with demand
+waited for a neighbor class buffer that held all the rule allows, against
+55.4 % at seed 11 and about 51 % at seeds 13 and 14.
+
+The breakdown of the saturation run with the class buffers is given below
+(``make test TEST=saturation MESH=4x4x4 SEED=11``, 0.472 flits/node/cycle
+accepted). Of 422,048 connected output-cycles in the window, 41.6 % carried a
+flit, 35.8 % were idle with no front flit that could use them, and 22.6 %
+were idle while one could. The release 1.0 figures of the same run, with five
+slots per VC, are given for comparison.
 
 .. table:: Idle output-cycles with a waiting front flit, saturation, seed 11
 
-   ==========================================  ========  =========
-   Bin                                         Cycles    Share (%)
-   ==========================================  ========  =========
-   Speculative winner dropped                  2,175     2.1
-   Lost the switch to another input            0         0.0
-   Stage A picked another VC of the input      13,297    12.9
-   Lost VC allocation                          0         0.0
-   Head had selected another output            3,577     3.5
-   No credit                                   80,958    78.8
-   Output VC owned by another packet           1,224     1.2
-   No selection yet                            1,488     1.4
-   ==========================================  ========  =========
+   ==========================================  ========  =========  ===============
+   Bin                                         Cycles    Share (%)  Release 1.0 (%)
+   ==========================================  ========  =========  ===============
+   Speculative winner dropped                  2,187     2.3        2.1
+   Lost the switch to another input            0         0.0        0.0
+   Stage A picked another VC of the input      20,785    21.8       12.9
+   Lost VC allocation                          0         0.0        0.0
+   Head had selected another output            3,770     4.0        3.5
+   No credit (free count zero)                 65,579    68.9       78.8
+   Output VC owned by another packet           1,613     1.7        1.2
+   No selection yet                            1,258     1.3        1.4
+   ==========================================  ========  =========  ===============
 
-Of the output-cycles without credit, 60,437 (58.8 % of the idle output-cycles
-above) waited for neighbor input VCs that all held five flits, 18,928 (18.4 %)
-had a credit or flit in flight, and 1,593 (1.6 %) were at the local output.
+Of the output-cycles without credit, 52,752 (55.4 % of the idle output-cycles
+above) waited for neighbor class buffers that held all the sending rule
+allows for every waiting VC, 12,435 (13.1 %) had a credit or flit in flight,
+and 392 (0.4 %) were at the local output. Idle output-cycles with demand fell
+from 102,719 to 95,192, and the share of output-cycles that carried a flit
+rose from 35.9 % to 41.6 %.
 
-In the same window TREADY was low in 59.3 % of node-cycles, always while a
-beat waited for a credit toward the router's local input (47.1 % inside a
-packet, 12.2 % with the previous tail held). TVALID never went low, so the
-offered traffic had no gaps. Of the 30,262 heads granted a VC, 15.5 % had two
-or more eligible ports, and 5.8 % were decided by the tie order. Egress
-delivered 0.408 flits/node/cycle in the window, so the accepted figure is not
-raised by buffers filling. Injection is uneven. One node injected 0.207
-flits/cycle and another 0.620, and layer 0 injected 0.489 per node against
-0.36 on layers 1 and 2. Link utilization falls from about 0.40 flits/cycle on
-the horizontal links of layer 0 to 0.24 on layer 3.
+In the same window TREADY was low in 52.8 % of node-cycles, always while a
+beat waited for the sending rule toward the router's local input (43.0 %
+inside a packet, 9.8 % with the previous tail held). TVALID never went low.
+Of the 35,035 heads granted a VC, 15.2 % had two or more eligible ports, and
+4.2 % were decided by the tie order. Egress delivered 0.477 flits/node/cycle
+in the window. Injection is still uneven. One node injected 0.242
+flits/cycle and another 0.701, and layer 0 injected 0.530 per node against
+0.412 on layer 1. Link utilization falls from about 0.45 flits/cycle on the
+horizontal links of layers 0 and 1 to 0.30 on layer 3. The monitor took
+45.9 s of processor time of the run's 1,084 s, on a shared machine with a
+load average near 20.
 
 The load sweep gave the figures below (``make test TEST=load_sweep
 MESH=4x4x4 SEED=11``). Offered load is the load that the sources generated in
@@ -626,44 +785,86 @@ the delivery of its tail, so it includes the wait in the source queue.
    =======  =======  ========  =========  ===========  ==============
    Nominal  Offered  Accepted  Delivered  Latency (c)  In network (c)
    =======  =======  ========  =========  ===========  ==============
-   0.1      0.100    0.101     0.100      26.2         24.0
-   0.2      0.201    0.201     0.201      28.8         26.2
-   0.3      0.295    0.296     0.297      32.4         29.2
-   0.4      0.399    0.392     0.391      57.8         39.6
-   0.5      0.505    0.425     0.420      158.2        54.3
-   0.6      0.606    0.420     0.419      369.5        56.1
+   0.1      0.100    0.101     0.100      26.1         24.0
+   0.2      0.201    0.201     0.201      28.6         26.0
+   0.3      0.295    0.296     0.297      31.6         28.7
+   0.4      0.399    0.399     0.398      37.7         34.0
+   0.5      0.505    0.497     0.492      64.4         48.0
+   0.6      0.606    0.506     0.499      204.3        69.5
    =======  =======  ========  =========  ===========  ==============
 
 Loads are in flits/node/cycle. Above 0.4 the sources' queues grow, so the
-latency of those points depends on the window length. The points at 0.5 and
-0.6 deliver about 0.42, more than the 0.407 of the saturation test, whose
-sources are all backlogged from its first cycle. The cause of the difference
-was not investigated.
+latency of those points depends on the window length. Every point up to 0.4
+is accepted within 5 % of the load offered, as the test requires below the
+target of 0.45. The points at 0.5 and 0.6 accept about 0.50, more than the
+0.472 of the saturation test at the same seed, whose sources are all
+backlogged from its first cycle. The cause of the difference was not
+investigated. With five slots per VC in release 1.0, the 0.4 point accepted
+0.392 with a mean latency of 57.8 cycles, and the last two points about 0.42.
 
 Saturation throughput in each routing state is listed below (``make test
 TEST=saturation_thb MESH=4x4x4 SEED=11``). It falls as L_th moves toward the
-heat sink, as the reference paper's Fig. 6 expects.
+heat sink, as the reference paper's Fig. 6 expects, except that L_th = 0 gave
+about the same as L_th = 1. There is no target.
 
 .. table:: Saturation throughput by routing state, 4×4×4, seed 11
 
-   ======================  =======================
-   State                   Accepted (flits/node/c)
-   ======================  =======================
-   Tr_B                    0.407
-   Th_B, L_th = 4 (MZ)     0.395
-   Th_B, L_th = 3          0.394
-   Th_B, L_th = 2          0.336
-   Th_B, L_th = 1          0.321
-   Th_B, L_th = 0          0.283
-   ======================  =======================
+   ======================  =============  ===========
+   State                   Class buffers  Release 1.0
+   ======================  =============  ===========
+   Tr_B                    0.472          0.407
+   Th_B, L_th = 4 (MZ)     0.488          0.395
+   Th_B, L_th = 3          0.429          0.394
+   Th_B, L_th = 2          0.407          0.336
+   Th_B, L_th = 1          0.340          0.321
+   Th_B, L_th = 0          0.343          0.283
+   ======================  =============  ===========
+
+Accepted figures are in flits/node/cycle.
 
 5.2 Changes tried for saturation throughput
 -------------------------------------------
 
-Changes of the allocation and selection path were measured against the
-saturation target on copies of the RTL, each with only the listed change
+With the class buffers, saturation meets the target at seeds 1, 11, 13 and 14
+and misses it at seeds 12 (0.432) and 15 (0.421). The monitor splits the runs
+into two groups: in the slow ones about 62 % of the idle output-cycles in
+which a flit waits have a full downstream class buffer, and in the fast ones
+51 % to 57 %. Two changes were measured on copies of the class buffer RTL
+(``make test TEST=saturation MESH=4x4x4 SEED=n`` on the copy), and neither is
+in the product. Change A ranks the local input below the link inputs among
+equal ages below the saturated age, in the VC allocator and the second stage
+of the switch allocator. Change B lets a head leave the NI only into an empty
+VC, and gives a zero ingress space otherwise. C is A and B together.
+
+.. table:: Class buffer prototypes, accepted flits/node/cycle
+
+   ======  =====  =====  =====  =====
+   Seed    Base   A      B      C
+   ======  =====  =====  =====  =====
+   1       0.460  0.459
+   11      0.472  0.457
+   12      0.432  0.463  0.455  0.520
+   13      0.488  0.468
+   14      0.483  0.427         0.534
+   15      0.421  0.450         0.521
+   ======  =====  =====  =====  =====
+
+Empty cells were not run. A is not better on average (0.454 against 0.459)
+and fails the allocator unit testbench's fairness cases, which hold equal ages
+below the saturated age. At seed 12, C cuts the idle cycles on a full
+downstream buffer from 59,374 to 22,387 and raises the busy share of the
+output-cycles from 37.6 % to 45.9 %. C changes the tie rule of the allocators
+and the ingress rule and space of the NI (interface specification, sections
+5.3, 6.2 and 6.5), and B changes the admission rate of a space-obeying source
+to about L + 5 cycles for back-to-back packets of one class. It needs a
+review, the allocator tests and formal harnesses updated for the new tie rule,
+and runs at seeds 1, 11 and 13 before it can be taken.
+
+The changes below were measured earlier on copies of release 1.0, with five slots per
+VC and before the class buffers, each with only the listed change
 (``make test TEST=saturation MESH=4x4x4 SEED=n`` on the copy). None of them is
-in the product. The unchanged design gives 0.404, 0.407, 0.386, 0.377, 0.386
+in the product, and none has been measured with the class buffers. Release
+1.0 gives 0.404, 0.407, 0.386, 0.377, 0.386
 and 0.383 at seeds 1 and 11 to 15, so a difference of less than about 0.02 at
 one seed is within the spread between seeds.
 
@@ -719,17 +920,18 @@ of the datasheet's section 5.2 stays.
 6. Known issues
 ===============
 
-The runs below fail against the datasheet and stay in the regression as
-known issues. They are listed in ``KNOWN_ISSUES`` of the test makefile, so
-they are reported but do not fail the regression.
+The runs below fail against the datasheet and stay in as known issues. They
+are listed in ``KNOWN_ISSUES`` or ``PERF_KNOWN_ISSUES`` of the test makefile,
+so they are reported but do not fail the regression or ``make perf``.
 
 .. table:: Known issues
 
    =============================  ===================================================================
    Run                            Issue
    =============================  ===================================================================
-   saturation_4x4x4_1_1_1_0       0.404 accepted flits per node per cycle against the target of 0.45.
-   saturation_4x4x4_11_1_1_0      The same run at seed 11 in ``make perf``: 0.407 against 0.45.
+   saturation_4x4x4_12_1_1_0      In ``make perf``: 0.432 accepted flits per node per cycle against
+                                  the target of 0.45.
+   saturation_4x4x4_15_1_1_0      In ``make perf``: 0.421 against 0.45.
    =============================  ===================================================================
 
 Line and branch holes and the excluded coverage points are listed in section 10.
@@ -740,8 +942,37 @@ Line and branch holes and the excluded coverage points are listed in section 10.
 The faults below are deliberate test bugs, used only to show that the tests
 catch real faults. Each is a one-line change of the RTL, applied by
 ``dv/mutants/mutants.py`` to a copy of the repository under
-``build/mutants``, never to the product sources. The table holds 40 faults,
-20 in control logic and 20 in the datapath.
+``build/mutants``, never to the product sources. The table holds 56 faults.
+Forty are in the node, 20 in control logic and 20 in the datapath, and 16
+are in the AXI5 network interface, 8 of each kind.
+
+The faults are spread over the units as follows.
+
+.. table:: Faults per unit
+
+   =============  =====================================  =======  ====
+   Unit           Files                                  Control  Data
+   =============  =====================================  =======  ====
+   input_unit     Input unit, class buffer               1        0
+   route_unit     Routing function, route unit           2        6
+   vc_alloc       VC allocator, age arbiter              1        0
+   sw_alloc       Switch allocator                       0        0
+   output_unit    Output unit, send rule, crossbar,      0        2
+                  router and node tops
+   ni             Network interface                      9        7
+   regs           Register block                         3        3
+   ctrl           Regulation controller                  3        1
+   sideband       Sideband, temperature filter           1        1
+   regulation     Regulation block                       0        0
+   axi_read       Read path (``sw_axi_rd_*``)            2        3
+   axi_write      Write path (``sw_axi_wr_*``)           2        3
+   axi_completer  Completer (``sw_axi_cpl*``)            0        1
+   axi_order      Order chain                            0        0
+   axi_port       Node port, NI register block           4        1
+   =============  =====================================  =======  ====
+
+The AXI5 NI top and its register-file wrapper belong to no unit, so no fault
+is drawn from them.
 
 7.1 Drawing the table
 ---------------------
@@ -749,10 +980,14 @@ catch real faults. Each is a one-line change of the RTL, applied by
 The script draws lines with shuf, seeded by a hash chain of a seed word, and
 gives each line the first operator of a fixed list that applies to it. A line
 is datapath when the target of its assignment names a datapath word (data,
-header, flit, mask, temperature and the like) and no flag (idle, valid,
-ready, empty, full, owns, grant, req). Every other line is control logic.
-Each draw only adds rows, and a table is committed before any of its rows
-runs.
+header, flit, mask, address, strobe, response, ID and the like) and no flag
+or handshake term (idle, valid, ready, empty, full, owns, grant, req, first,
+last, fire, pointers and beat counters). Every other line is control logic.
+Lines of simulation-only models under ``ifndef SYNTHESIS`` and of assertions
+are never drawn, and neither is a line that a row already holds. Each draw
+only adds rows, and a table is committed before any of its rows runs.
+``mutants.py check`` finds the old text of every row in its file and names
+the rows whose line is gone.
 
 The first draw took 30 lines across the units. It counted the fields of the
 state word as datapath, so the labels were corrected afterwards to 20 control
@@ -773,16 +1008,101 @@ under redesign and their lines could go. Fault 36 of this draw repeated the
 line and operator of fault 25, so one more row (fault 42) was drawn with the
 seed ``sternway-data-2`` before the table was committed. Fault 36 did not
 build and left the table. The flag words of the classification were added
-before the second draw and change none of the first draw's labels.
+before the second draw and change none of the first draw's labels. Later
+changes of the script change its pools, so these two draws are reproduced
+only by the script of their own commits.
+
+The class buffers rewrote the input and output units, the router, the
+network interface and the node top, and added the class buffer, the send
+rule and the regulation block. Four rows lost their line in that change and
+left the table. They are listed below.
+
+.. table:: Rows whose line is gone
+
+   =====  ==========  =======  ==========================================================
+   Fault  Unit        Kind     Reason
+   =====  ==========  =======  ==========================================================
+   12     input_unit  control  The per-VC queue state moved into the class buffer, and
+                               the input unit no longer holds ``empty_q``.
+   20     input_unit  data     The read entry is now a packed structure, and its data
+                               field is read by name instead of by a slice. This was one
+                               of the two rows outside CI (proved equivalent).
+   31     ni          data     The egress takes TUSER from the selected class buffer
+                               (``out_tuser_q <= sel_class``), so the old text is gone.
+   34     input_unit  data     The front mask register moved into the class buffer as
+                               the front attributes.
+   =====  ==========  =======  ==========================================================
+
+A third draw restored the node to 40 rows and added the AXI5 NI. The node
+rows were drawn from the new and changed node files only, one control and
+three datapath rows, so the node is back at 20 of each kind. The AXI5 NI
+rows were drawn from all of its units, 8 control and 8 datapath rows. Both
+commands use the seed ``sternway-classbuf-axi5`` and run in the order below,
+on the 36 rows left after the four removals.
+
+.. code-block:: sh
+
+   python3 dv/mutants/mutants.py draw --seed sternway-classbuf-axi5 --count 4 --control 1 \
+     --units input_unit,output_unit,ni,regulation \
+     --files rtl/sw_input_unit.sv,rtl/sw_class_buf.sv,rtl/sw_output_unit.sv,rtl/sw_send_rule.sv,rtl/sw_router.sv,rtl/sw_node.sv,rtl/sw_ni.sv,rtl/sw_ni_ingress.sv,rtl/sw_ni_egress.sv,rtl/sw_regulation.sv
+   python3 dv/mutants/mutants.py draw --seed sternway-classbuf-axi5 --count 16 \
+     --units axi_read,axi_write,axi_completer,axi_order,axi_port
+
+They added faults 43 to 46 in the node and 47 to 62 in the AXI5 NI. The
+datapath words of the AXI5 NI (address, strobe, response, ID, node, page)
+and the flag words first, last, fire, pointers, beat counters, picks, free
+and sent were added before this draw. A trial of the AXI5 NI draw with the
+older word lists labelled a first-beat flag and a beat counter as datapath,
+so the lists were extended and both commands were run again on the 36 rows
+before the table was committed. The node rows came out the same in both
+runs. The new rows are in the table below.
+
+.. table:: Rows of the third draw
+
+   =====  =============  =======  ========================  =============  ================================
+   Fault  Unit           Kind     File and line             Operator       Test
+   =====  =============  =======  ========================  =============  ================================
+   43     ni             control  sw_ni_ingress.sv 421      zero_to_one    ni_errors
+   44     ni             data     sw_ni_egress.sv 228       hold_register  ni_errors
+   45     output_unit    data     sw_output_unit.sv 161     hold_register  mesh_uniform
+   46     output_unit    data     sw_output_unit.sv 154     hold_register  mesh_uniform
+   47     axi_write      control  sw_axi_wr_stage.sv 216    hold_register  Unit axiwr
+   48     axi_read       control  sw_axi_rd_ret.sv 107      zero_to_one    Unit axird
+   49     axi_port       control  sw_axi_port.sv 129        one_to_zero    AXI mesh, random_traffic
+   50     axi_read       control  sw_axi_rd_table.sv 170    eq_to_ne       Unit axird
+   51     axi_port       control  sw_axi_regs.sv 247        hold_register  AXI mesh, registers
+   52     axi_port       control  sw_axi_port.sv 151        and_to_or      AXI mesh, random_traffic
+   53     axi_write      control  sw_axi_wr_ret.sv 348      hold_register  Unit axiwr
+   54     axi_port       control  sw_axi_regs.sv 242        hold_register  AXI mesh, registers
+   55     axi_completer  data     sw_axi_cpl_resp.sv 260    hold_register  Unit cpl
+   56     axi_write      data     sw_axi_wr_req.sv 275      hold_register  Unit axiwr
+   57     axi_read       data     sw_axi_rd_req.sv 280      minus_to_plus  Unit axird
+   58     axi_write      data     sw_axi_wr_req.sv 179      minus_to_plus  Unit axiwr
+   59     axi_read       data     sw_axi_rd_req.sv 269      hold_register  Unit axird
+   60     axi_write      data     sw_axi_wr_ret.sv 352      hold_register  Unit axiwr
+   61     axi_read       data     sw_axi_rd_req.sv 257      hold_register  Unit axird
+   62     axi_port       data     sw_axi_regs.sv 246        hold_register  AXI mesh, registers
+   =====  =============  =======  ========================  =============  ================================
+
+Each new node row names the mesh test of its unit on 2×2×2. The rows of the
+read path and the order chain name the read-path unit testbench, which holds
+the order chain, and the write path and the completer name their own. The
+node port names ``random_traffic`` of the AXI5 NI mesh regression, which
+loads its read, write and completer sources together, and the NI register
+block names ``registers``, each with its regression seed. Faults 57 and 58
+widen a part-select past its vector and may not build, in which case they
+leave the table as fault 36 did.
 
 7.2 Running the faults
 ----------------------
 
-``make mutants`` runs every row and ``make mutants-ci`` the 38 rows marked
+``make mutants`` runs every row and ``make mutants-ci`` the 55 rows marked
 for CI, four at a time (``JOBS=n`` changes this). Each row runs the make
 arguments of its test column inside the copy. The rows of the routing
 function name the run ``route_fn_nonmin1`` of the unit testbench, which
-covers the default build, to keep the CI run short.
+covers the default build, to keep the CI run short. Before its test, each
+copy is elaborated with the mesh top, or with the AXI5 NI top for the rows
+of the AXI5 NI.
 
 A fault counts as caught when its test fails by a failed test case (a check
 or the cycle watchdog) or by an assertion message. A test that ends without
@@ -798,14 +1118,18 @@ occurs more than once, or not at all, the row is reported as gone.
 7.3 Results
 -----------
 
-All 38 CI rows were run by ``make mutants-ci``, and each is caught by the
-test named in its row. Faults 27, 32 and 35
+The results below were measured on the table of 40 rows as it stood before
+the class buffers. The rows of the third draw (faults 43 to 62) have not run
+yet, and the rows that kept their text have not run against the new RTL.
+
+All 38 CI rows of that table were run by ``make mutants-ci``, and each was
+caught by the test named in its row. Faults 27, 32 and 35
 were run again by ``mutants.py run --ids 27,32,35`` because their first
-copies did not build even without the fault. Fault 20 widens a slice that is
-then truncated to the same bits, and was proved equivalent to the design with
-eqy (``mutants.py prove``). Fault 26 removes the reset value of the register
-that drives TUSER and is waived, with the reason in its row. These two are
-the only rows outside CI.
+copies did not build even without the fault. Fault 20 widened a slice that
+was then truncated to the same bits, and was proved equivalent to the design
+with eqy (``mutants.py prove``) before its line went. Fault 26 removes the
+reset value of the register that drives TUSER and is waived, with the reason
+in its row. It is now the only row outside CI.
 
 Fault 39 holds the register of the last sampled maximum, which reaches only
 CTRL_STATUS 25:16. It survived flip_corners, which does not read that field,
@@ -824,7 +1148,8 @@ The faults of the second draw gave the results below.
    =====  ====================  =============  =============================  ===========================================
    32     sw_sideband.sv 116    hold_register  Unit sideband                  Caught, 2,815 of 17,964 checks failed
    33     sw_ni_egress.sv 204   hold_register  ni_errors                      Caught, X on TDATA fails the test case
-   34     sw_input_unit.sv 213  hold_register  mesh_uniform                   Caught by a route unit assertion
+   34     sw_input_unit.sv 213  hold_register  mesh_uniform                   Caught by a route unit assertion, line
+                                                                              since gone
    35     sw_route_fn.sv 102    eq_to_ne       Unit route, route_fn_nonmin1   Caught, 44,733 sweep checks failed
    36     sw_input_unit.sv 355  minus_to_plus  mesh_uniform                   Does not build, left the table
    37     sw_route_fn.sv 69     eq_to_ne       Unit route, route_fn_nonmin1   Caught, 51,278 sweep checks failed
@@ -838,7 +1163,8 @@ The faults of the second draw gave the results below.
 The table is the CSV file ``dv/mutants/mutants.csv``, with one row per fault:
 its unit, file and line, control or data, the operator, the old and new text,
 the make arguments of the test that catches it, whether CI runs it, and a
-note for a fault that is proved equivalent or waived.
+note for a fault that is proved equivalent or waived. The line is the one
+drawn, and a row whose text has since moved is found by its text.
 
 8. Gate-level simulation
 ========================
@@ -948,14 +1274,17 @@ The proofs and their results are listed below. Each was run by ``make formal``.
    =====================  ====================================================  ========================  ===============  =========  ======
    Proof                  Properties                                            Size                      Engine           Depth      Result
    =====================  ====================================================  ========================  ===============  =========  ======
-   input_unit             Flits of each VC leave in the order they arrived,     One input unit, 4 VCs     smtbmc bitwuzla  full, k=3  Pass
-                          exactly once, with head, tail, header and payload     of 5 flits
-                          intact. No write reaches a full VC. Front, empty
-                          and valid flags match the occupancy.
-   credit_link            Every credit counter stays within 0 to 5. Credits,    Output unit, link and     smtbmc bitwuzla  full, k=3  Pass
-                          flits in the crossbar stage and on the link,          input unit, 4 VCs
-                          buffered flits and the credit on its way back add
-                          up to 5 per VC.
+   input_unit             Flits of each VC leave in the order they arrived,     One input unit, 4 VCs,    smtbmc bitwuzla  full, k=3  Pass
+                          exactly once, with head, tail, header and payload     two class buffers of 10
+                          intact, and no slot is lost or used twice. No write   slots
+                          reaches a full VC. Front, empty and valid flags
+                          match the occupancy.
+   credit_link            Every outstanding count stays within 0 to 8 and a     Output unit, link and     smtbmc bitwuzla  full, k=3  Pass
+                          class never claims more than 10 slots. Flits in the   input unit, 4 VCs
+                          crossbar stage and on the link, buffered flits and
+                          the credit on its way back add up to the
+                          outstanding count per VC. The free count and the
+                          send permission follow the sending rule.
    ni_ingress             A head carries mode, L_th and epoch of the word       Ingress, destinations     abc pdr          full       Pass
                           adopted at the last boundary before its first beat,   in 2×2×2
                           and the class, destination and source of the
@@ -982,7 +1311,31 @@ The proofs and their results are listed below. Each was run by ``make formal``.
    age_arbiter.sa_bound   As above with the two classes, for a request of the   4 requesters, 2-bit ages  abc pdr          full       Pass
                           upper class: at most 5.
    age_arbiter.age_width  As vc_bound with wider ages: at most 5.               4 requesters, 3-bit ages  abc pdr          full       Pass
+   axi_order_chain        A record waits exactly while an earlier live record   AXI5 NI order chain, 4    abc pdr          full       Pass
+                          of its ID exists, records of one ID are released in   records, 2-bit IDs
+                          allocation order, and a released record never waits
+                          again until it is freed.
+   axi_rd_pool.rec2_tag3  No read tag or record is allocated twice, the in-use  Read record and tag       smtbmc bitwuzla  full, k=4  Pass
+                          counts equal the live sets, every busy tag names a    table, 2 records, 3 tags
+                          live record, and a record is freed only with or
+                          after its last tag.
+   axi_rd_pool.rec3_tag2  As above                                              3 records, 2 tags         smtbmc bitwuzla  full, k=4  Pass
+   axi_rd_pool.rec4_tag4  As above                                              4 records, 4 tags         smtbmc bitwuzla  full, k=4  Pass
+   axi_rd_pool.ret        As above with the read return and the order chain,    2 records, 2 tags         smtbmc bitwuzla  13 cycles  Pass
+                          and a freed tag never takes a later response.
+   axi_wr_pool.rec2_tag3  No write tag or record is allocated twice, parts in   Write return with the     smtbmc bitwuzla  full, k=4  Pass
+                          flight equal the record's busy tags, every busy tag   order chain, 2 records,
+                          names a live record, and B is given only once every   3 tags
+                          tag of the record is free.
+   axi_wr_pool.rec3_tag2  As above                                              3 records, 2 tags         smtbmc bitwuzla  full, k=4  Pass
+   axi_wr_pool.rec4_tag4  As above                                              4 records, 4 tags         smtbmc bitwuzla  full, k=4  Pass
    =====================  ====================================================  ========================  ===============  =========  ======
+
+The AXI5 network interface proofs were each shown to fail on copies with one
+planted fault (a busy tag allocated again, a record freed early, a tag freed
+late, B before the last response, no same-cycle release in the order chain).
+The read return proof is bounded at 13 cycles, because a deeper run took
+about five minutes to reach 14 cycles and abc pdr did not converge on it.
 
 The waiting bound of the age arbiter is NUM_REQS + 1 grants to others. A
 requester that wins has its age reset to zero and can never again be older
@@ -1095,15 +1448,30 @@ not model, so no bound is asserted there.
 ============
 
 Line and branch coverage of the RTL is measured with Verilator
-(``make coverage``). The target runs every unit testbench and every 2×2×2 run
-of the top-level regression, the node testbench runs included, with
-Verilator's line and assertion coverage. The 2×2×2 runs cover the three
-shipped builds: the default, THERMAL_EN = 0 and NONMINIMAL_EN = 0. The
-coverage files of all runs are merged, an annotated copy of every source is
-written to ``build/coverage/annotated``, and ``dv/coverage/report.py`` reads
-the merged file and prints the per-file figures and the cover points. The
-uncovered lines and branches of every file are written to
-``build/coverage/report/holes.txt``. Toggle coverage is not measured.
+(``make coverage``). The target runs every unit testbench, every 2×2×2 run of
+the node regression with the node testbench runs, and every run of the AXI5 NI
+mesh regression, all with Verilator's line and assertion coverage. The 2×2×2
+node runs cover the three shipped builds: the default, THERMAL_EN = 0 and
+NONMINIMAL_EN = 0. The AXI5 NI is measured by its read, write and completer
+unit testbenches and by its mesh regression, which alone reaches sw_axi_port,
+sw_axi_regs and sw_axi_ni. The coverage files of all runs are merged, an
+annotated copy of every source is written to ``$(BUILD)/coverage/annotated``,
+and ``dv/coverage/report.py`` reads the merged file and prints the per-file
+figures and the cover points. The uncovered lines and branches of every file
+are written to ``$(BUILD)/coverage/report/holes.txt``. Toggle coverage is not
+measured.
+
+.. code-block:: sh
+
+   make coverage BUILD=build -j 3
+   make -C dv/coverage report BUILD=build
+
+The second command merges the coverage files already present and runs
+nothing, so one set of runs can be repeated alone. The AXI5 NI mesh makefile
+has no coverage switch. The coverage makefile therefore passes it the whole
+Verilator argument list with the coverage options added
+(``AXI_VERILATOR_ARGS``), and a change of the arguments in that makefile must
+be repeated there.
 
 The target fails when a run fails or leaves no coverage file, when the merged
 file holds a line that the script cannot read or totals that differ from those
@@ -1124,6 +1492,17 @@ selections and parameter expressions carry no coverage points. Points are
 merged over instances, parameter sets and builds, so a line or branch counts as
 hit when any instance in any build reaches it.
 
+Verilator 5.052 does not count a point whose arm ends in a return statement,
+although the arm runs. A module of two functions confirmed this: in 41 calls
+from an always_ff block, an if arm that returns counted 0 while its condition
+held in about a quarter of the calls, and the items of a case that return
+counted 0. Points of a function called from a continuous assignment are
+counted only at the first evaluation. Three functions are written this way:
+``worst_resp`` in sw_axi_pkg.sv, ``next_addr`` in sw_axi_wr_req.sv and
+``status_bit`` in sw_axi_regs.sv. Their points are reached, so they are not
+excluded, and they count as holes. A function that assigns its result and
+returns once would be measured correctly.
+
 10.2 Mesh size
 --------------
 
@@ -1139,47 +1518,93 @@ port connections, which carry no coverage points.
 10.3 Results
 ------------
 
-The figures below were measured by ``make coverage`` within the CI run of a
-clean clone, over 14 unit runs and 32 mesh and node runs, all of which passed.
-Three runs of the regression are left out of the coverage runs.
-err_saturation and node_err_long step the error counters through 65,535
-errors, and under Verilator err_saturation had not ended after nine minutes.
-reg_simultaneous takes 18 minutes under Verilator, and w1c_runt_stream hits
-its one cover point (section 10.5). None of the three holds a line or branch
-that the other runs miss.
+The figures below were measured on a shared machine with 51 runs of
+``make coverage`` (12 unit runs, 24 node runs and 15 AXI5 NI mesh runs, all
+passed), merged by ``make -C dv/coverage report``. They are a partial
+measurement and not a pass of the target. Under the machine's load a
+Verilator build of a 2×2×2 mesh took 10 to 25 minutes, so the remaining runs
+were stopped. The merged runs are these:
 
-.. table:: Line and branch coverage per file (``make coverage``)
+- unit: route_fn_nonmin1, route_fn_nonmin0 and the ten AXI5 NI runs (axird,
+  axiwr, cpl)
+- node: mesh_uniform (three builds), ni_errors (two builds), apb_registers
+  (two builds), flip_corners (two builds), thermal_loop (two builds), stream,
+  temperature, drain_latency, random_init, reset_traffic, reset_first_cycle,
+  source_pause, vc_contention, vc_park, vc_park_deep with NONMINIMAL_EN = 0,
+  node_first_cycle, node_credits and node_reset_traffic
+- AXI5 NI mesh: smoke, burst_types, long_bursts, random_traffic,
+  single_id_reuse (each with the default and the smallest pools where the
+  regression has both), same_id_streams, hazards, fixed_writes, local_errors,
+  memory_errors, registers and backpressure
 
-   =================  ===============  ===============  ========
-   File               Lines            Branches         Excluded
-   =================  ===============  ===============  ========
-   sw_age_arbiter.sv  20/20 100.0 %    7/7 100.0 %      0
-   sw_ctrl.sv         49/49 100.0 %    34/34 100.0 %    0
-   sw_input_unit.sv   35/35 100.0 %    58/58 100.0 %    0
-   sw_ni_egress.sv    31/31 100.0 %    41/41 100.0 %    0
-   sw_ni_ingress.sv   86/86 100.0 %    55/55 100.0 %    1
-   sw_ni_throttle.sv  11/11 100.0 %    11/11 100.0 %    0
-   sw_node.sv         9/9 100.0 %      2/2 100.0 %      0
-   sw_output_unit.sv  30/30 100.0 %    17/17 100.0 %    0
-   sw_pkg.sv          13/13 100.0 %    none             9
-   sw_ram_2p.sv       1/1 100.0 %      2/2 100.0 %      0
-   sw_regs.sv         116/116 100.0 %  46/46 100.0 %    0
-   sw_reset_sync.sv   1/1 100.0 %      2/2 100.0 %      0
-   sw_route_fn.sv     85/85 100.0 %    17/17 100.0 %    0
-   sw_route_unit.sv   19/19 100.0 %    14/14 100.0 %    1
-   sw_router.sv       38/38 100.0 %    14/14 100.0 %    0
-   sw_sideband.sv     42/42 100.0 %    30/30 100.0 %    0
-   sw_sw_alloc.sv     39/39 100.0 %    none             0
-   sw_sync.sv         5/5 100.0 %      2/2 100.0 %      0
-   sw_temp_filter.sv  1/1 100.0 %      4/4 100.0 %      0
-   sw_vc_alloc.sv     20/20 100.0 %    4/4 100.0 %      0
-   sw_xbar.sv         9/9 100.0 %      2/2 100.0 %      0
-   Total              660/660 100.0 %  362/362 100.0 %  11
-   =================  ===============  ===============  ========
+Not run were the route unit, allocator and sideband unit runs, 13 of the 37
+node runs, 11 of the 26 AXI5 NI mesh runs and the proof behind the exclusion
+of ``c_held_dropped``. Three runs of the node regression are left out of the
+coverage runs by design. err_saturation and node_err_long step the error
+counters through 65,535 errors, and under Verilator err_saturation had not
+ended after nine minutes. reg_simultaneous takes 18 minutes under Verilator,
+and w1c_runt_stream hits its one cover point (section 10.5).
 
-The files sw_mesh.sv, sw_ni.sv and sw_reg_pkg.sv carry no coverage points,
-because they hold only instances, plain continuous assignments, types and
-constants.
+Three files are below 90 %. In sw_axi_pkg.sv and sw_axi_wr_req.sv every hole
+is a return arm of section 10.1. In sw_axi_regs.sv three of the four missed
+branches are return arms, and the fourth is the saturation of an error counter
+at 65,535, which no AXI5 NI test reaches.
+
+.. table:: Line and branch coverage per file (runs of ``make coverage`` listed above)
+
+   =====================  =================  =================  =========  ============
+   File                   Lines              Branches           Excluded   Result
+   =====================  =================  =================  =========  ============
+   sw_age_arbiter.sv      20/20 100.0 %      7/7 100.0 %        0
+   sw_axi_cpl.sv          36/36 100.0 %      25/25 100.0 %      0
+   sw_axi_cpl_issue.sv    11/11 100.0 %      14/14 100.0 %      0
+   sw_axi_cpl_queue.sv    1/1 100.0 %        10/10 100.0 %      0
+   sw_axi_cpl_resp.sv     31/31 100.0 %      41/41 100.0 %      0
+   sw_axi_ni.sv           none               none               1          all excluded
+   sw_axi_order_chain.sv  18/18 100.0 %      10/10 100.0 %      0
+   sw_axi_pkg.sv          8/8 100.0 %        2/4 50.0 %         0          below 90 %
+   sw_axi_port.sv         42/42 100.0 %      43/43 100.0 %      0
+   sw_axi_rd_path.sv      6/6 100.0 %        6/6 100.0 %        0
+   sw_axi_rd_pkg.sv       none               none               0          no points
+   sw_axi_rd_req.sv       57/57 100.0 %      54/54 100.0 %      0
+   sw_axi_rd_ret.sv       56/56 100.0 %      61/61 100.0 %      0
+   sw_axi_rd_table.sv     6/6 100.0 %        38/38 100.0 %      0
+   sw_axi_reg_pkg.sv      none               none               0          no points
+   sw_axi_regs.sv         55/58 94.8 %       32/36 88.9 %       0          below 90 %
+   sw_axi_rf.sv           3/3 100.0 %        3/3 100.0 %        0
+   sw_axi_wr_path.sv      none               none               0          no points
+   sw_axi_wr_req.sv       48/51 94.1 %       26/29 89.7 %       0          below 90 %
+   sw_axi_wr_ret.sv       41/41 100.0 %      49/50 98.0 %       0
+   sw_axi_wr_skid.sv      5/5 100.0 %        11/11 100.0 %      0
+   sw_axi_wr_stage.sv     44/44 100.0 %      38/38 100.0 %      0
+   sw_class_buf.sv        42/42 100.0 %      41/41 100.0 %      0
+   sw_ctrl.sv             49/49 100.0 %      34/34 100.0 %      0
+   sw_input_unit.sv       46/46 100.0 %      19/19 100.0 %      0
+   sw_mesh.sv             none               none               0          no points
+   sw_ni.sv               none               none               0          no points
+   sw_ni_egress.sv        30/30 100.0 %      28/28 100.0 %      0
+   sw_ni_ingress.sv       92/92 100.0 %      63/63 100.0 %      1
+   sw_ni_throttle.sv      11/11 100.0 %      11/11 100.0 %      0
+   sw_node.sv             8/8 100.0 %        none               0
+   sw_output_unit.sv      25/25 100.0 %      14/14 100.0 %      0
+   sw_pkg.sv              13/13 100.0 %      none               10
+   sw_ram_2p.sv           1/1 100.0 %        2/2 100.0 %        0
+   sw_reg_pkg.sv          none               none               0          no points
+   sw_regs.sv             116/116 100.0 %    46/46 100.0 %      0
+   sw_regulation.sv       1/1 100.0 %        2/2 100.0 %        0
+   sw_reset_sync.sv       1/1 100.0 %        2/2 100.0 %        0
+   sw_route_fn.sv         85/85 100.0 %      17/17 100.0 %      0
+   sw_route_unit.sv       19/19 100.0 %      14/14 100.0 %      1
+   sw_router.sv           38/38 100.0 %      14/14 100.0 %      0
+   sw_send_rule.sv        7/7 100.0 %        9/9 100.0 %        0
+   sw_sideband.sv         42/42 100.0 %      30/30 100.0 %      0
+   sw_sw_alloc.sv         39/39 100.0 %      none               0
+   sw_sync.sv             5/5 100.0 %        2/2 100.0 %        0
+   sw_temp_filter.sv      1/1 100.0 %        4/4 100.0 %        0
+   sw_vc_alloc.sv         20/20 100.0 %      4/4 100.0 %        0
+   sw_xbar.sv             9/9 100.0 %        2/2 100.0 %        0
+   Total                  1188/1194 99.5 %   828/838 98.8 %     13
+   =====================  =================  =================  =========  ============
 
 10.4 Exclusions
 ---------------
@@ -1195,9 +1620,14 @@ entry matches no point. The exclusions in use are listed below.
    File              Points                      Reason
    ================  ==========================  =============================================================
    sw_pkg.sv         ``num_vcs``,                Called only in parameter declarations, so they run at
-                     ``opposite_port``           elaboration and never in simulation
+                     ``opposite_port``,          elaboration and never in simulation
+                     ``class_slots``
+   sw_axi_ni.sv      ``pool_ok``                 Called only in the conditions of the parameter checks, so it
+                                                 runs at elaboration and never in simulation
    sw_ni_ingress.sv  Default of the state case   The state register holds one of three encoded states from
                                                  reset on, and the fourth code is never assigned
+   sw_route_unit.sv  Default of the port case    The case runs only inside the loop over the six link
+                                                 outputs, so the local port never reaches it
    sw_ctrl.sv        Cover ``c_held_dropped``    A held change is recorded only as a move away from the state
                                                  it will meet, so it always differs from that state when due
    ================  ==========================  =============================================================
@@ -1210,51 +1640,75 @@ runs the proof and fails if it does not pass. The same setup finds a trace to
 an applied held change, so the assumptions do not rule it out. The comparison
 of the held change with the state in sw_ctrl is therefore redundant.
 
+The files sw_mesh.sv, sw_ni.sv and sw_axi_wr_path.sv carry no coverage
+points, because they hold only instances and plain continuous assignments,
+and sw_reg_pkg.sv, sw_axi_rd_pkg.sv and sw_axi_reg_pkg.sv hold only types and
+constants.
+
 10.5 Cover points
 -----------------
 
 The cover points are the ``SW_COVER`` properties of the RTL. There are no
-covergroups. Their results are listed below.
+covergroups. The test w1c_runt_stream (``dv/tests/top_cover.py``) reaches
+``c_w1c_meets_event`` of sw_regs.sv in about 20 seconds under Verilator: one
+node flags a runt in every cycle while RUNT is cleared four times, and the
+test checks that the bit is set during the stream and clear after it, and that
+ERR_RUNT counts all 200 runts. Because the next runt sets the bit again, this
+test cannot tell whether a set wins over a clear in the same cycle, and that
+rule is checked by reg_simultaneous alone, which the coverage runs leave out.
+The results of the partial measurement of section 10.3 are listed below. A
+point marked missed lies in a file whose tests were not among the merged runs,
+or was not reached by them.
 
-In the measurement, ``c_w1c_meets_event`` was reached only by reg_simultaneous.
-The test w1c_runt_stream (``dv/tests/top_cover.py``) reaches it in about 20
-seconds under Verilator: one node flags a runt in every cycle while RUNT is
-cleared four times, and the test checks that the bit is set during the stream
-and clear after it, and that ERR_RUNT counts all 200 runts. Because the next
-runt sets the bit again, this test cannot tell whether a set wins over a clear
-in the same cycle, and that rule is checked by reg_simultaneous alone. The
-test passed on both simulators and was not part of the measurement above.
+.. table:: Cover points (runs of ``make coverage`` listed in section 10.3)
 
-.. table:: Cover points (``make coverage``)
-
-   =================  ===============================  ==========
-   File               Cover point                      Result
-   =================  ===============================  ==========
-   sw_ctrl.sv         ``c_held_applied``               Hit
-   sw_ctrl.sv         ``c_held_dropped``               Excluded
-   sw_ctrl.sv         ``c_drain_stall``                Hit
-   sw_ctrl.sv         ``c_throttle_at_floor_layer``    Hit
-   sw_ctrl.sv         ``c_sample_at_confirm``          Hit
-   sw_input_unit.sv   ``c_full``                       Hit
-   sw_input_unit.sv   ``c_push_and_pop``               Hit
-   sw_input_unit.sv   ``c_three_heads``                Hit
-   sw_ni_egress.sv    ``c_switch_vc``                  Hit
-   sw_ni_egress.sv    ``c_refill_on_take``             Hit
-   sw_ni_egress.sv    ``c_buffer_full``                Hit
-   sw_ni_ingress.sv   ``c_runt``                       Hit
-   sw_ni_ingress.sv   ``c_cut``                        Hit
-   sw_ni_ingress.sv   ``c_misrouted``                  Hit
-   sw_ni_ingress.sv   ``c_back_to_back``               Hit
-   sw_ni_ingress.sv   ``c_credit_stall``               Hit
-   sw_ni_throttle.sv  ``c_throttle_stall``             Hit
-   sw_regs.sv         ``c_refused_thresh``             Hit
-   sw_regs.sv         ``c_w1c_meets_event``            Hit
-   =================  ===============================  ==========
+   =====================  =================================  ==========
+   File                   Cover point                        Result
+   =====================  =================================  ==========
+   sw_axi_port.sv         ``c_tx_head_waits``                Missed
+   sw_axi_port.sv         ``c_rsp_passes_blocked_req``       Hit
+   sw_axi_port.sv         ``c_all_sources_wait``             Hit
+   sw_axi_port.sv         ``c_request_holds_turn``           Hit
+   sw_axi_rd_req.sv       ``c_hazard_wait``                  Hit
+   sw_axi_rd_req.sv       ``c_error_past_cutter``            Hit
+   sw_axi_rd_req.sv       ``c_wrap_jump``                    Hit
+   sw_axi_rd_req.sv       ``c_tags_exhausted``               Hit
+   sw_axi_rd_ret.sv       ``c_r_pause``                      Hit
+   sw_axi_rd_ret.sv       ``c_r_back_to_back``               Hit
+   sw_axi_rd_ret.sv       ``c_unmatched``                    Hit
+   sw_axi_regs.sv         ``c_w1c_meets_event``              Missed
+   sw_axi_regs.sv         ``c_two_events_one_kind``          Missed
+   sw_class_buf.sv        ``c_vc_full``                      Hit
+   sw_class_buf.sv        ``c_push_and_pop``                 Hit
+   sw_class_buf.sv        ``c_class_full``                   Hit
+   sw_ctrl.sv             ``c_held_applied``                 Hit
+   sw_ctrl.sv             ``c_held_dropped``                 Excluded
+   sw_ctrl.sv             ``c_drain_stall``                  Hit
+   sw_ctrl.sv             ``c_throttle_at_floor_layer``      Hit
+   sw_ctrl.sv             ``c_sample_at_confirm``            Hit
+   sw_input_unit.sv       ``c_full``                         Hit
+   sw_input_unit.sv       ``c_four_heads``                   Hit
+   sw_ni_egress.sv        ``c_class_held``                   Hit
+   sw_ni_egress.sv        ``c_switch_vc``                    Hit
+   sw_ni_egress.sv        ``c_refill_on_take``               Hit
+   sw_ni_egress.sv        ``c_buffer_full``                  Hit
+   sw_ni_ingress.sv       ``c_runt``                         Hit
+   sw_ni_ingress.sv       ``c_cut``                          Hit
+   sw_ni_ingress.sv       ``c_misrouted``                    Hit
+   sw_ni_ingress.sv       ``c_back_to_back``                 Hit
+   sw_ni_ingress.sv       ``c_credit_stall``                 Hit
+   sw_ni_throttle.sv      ``c_throttle_stall``               Missed
+   sw_regs.sv             ``c_refused_thresh``               Hit
+   sw_regs.sv             ``c_w1c_meets_event``              Missed
+   =====================  =================================  ==========
 
 10.6 Run time
 -------------
 
 Within the CI run of a clean clone on eight cores, ``make coverage`` took
-about 14 minutes of the 31 (section 3). A Verilator build of the default 2×2×2 mesh
-takes about 9 CPU-minutes at -O0, and every unit run builds its own model, so
-the builds set the time rather than the runs.
+about 14 minutes before the AXI5 NI runs were added (section 3). With them it
+has not been timed. On the shared machine of the measurement above, a unit run
+took 1 to 6 minutes, most of it the C++ build, and the Verilator build of the
+AXI5 NI 2×2×2 mesh about 12 minutes. An AXI5 NI mesh run on a finished build
+took 40 to 430 s. Every unit run builds its own model, so the builds set the
+time rather than the runs.

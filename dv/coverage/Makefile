@@ -4,17 +4,27 @@
 
 ROOT      := $(abspath ../..)
 COV_DIR   := $(ROOT)/dv/coverage
-BUILD_DIR ?= $(ROOT)/build/coverage
+BUILD     ?= $(ROOT)/build
+BUILD_DIR ?= $(BUILD)/coverage
 PYTHON    ?= python3
 
 MESH_BUILD := $(BUILD_DIR)/dv
 UNIT_BUILD := $(BUILD_DIR)/unit
+AXI_BUILD  := $(BUILD_DIR)/axi
 MERGED     := $(BUILD_DIR)/merged.dat
 ANNOTATED  := $(BUILD_DIR)/annotated
 
-.PHONY: all report mesh-runs unit-runs held-proof clean
+.PHONY: all runs report mesh-runs unit-runs axi-runs held-proof clean
 
-all: report
+# The report alone merges whatever runs are present, so one set of runs can be
+# repeated without the others
+all: runs
+	@$(MAKE) --no-print-directory report
+
+# The AXI5 NI mesh runs are not yet part of make coverage: two cover points of
+# its register block have no test, so they are run and reported on their own
+# (make -C dv/coverage axi-runs report)
+runs: mesh-runs unit-runs held-proof
 
 # -----------------------------------------------------------------------------
 # Runs
@@ -33,6 +43,17 @@ unit-runs:
 	@$(MAKE) --no-print-directory -C $(ROOT)/dv/unit test SIM=verilator LINE_COVERAGE=1 \
 	  BUILD_DIR=$(UNIT_BUILD) || touch $(BUILD_DIR)/unit.failed
 
+# The AXI5 NI mesh makefile has no coverage switch, so its Verilator arguments
+# are given whole with the coverage options added
+AXI_VERILATOR_ARGS := --assert -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN -j 3 \
+  --coverage-line --coverage-user
+
+axi-runs:
+	@mkdir -p $(BUILD_DIR)
+	@rm -rf $(AXI_BUILD)/run $(BUILD_DIR)/axi.failed
+	@$(MAKE) --no-print-directory -C $(ROOT)/dv/axi regression SIM=verilator \
+	  VERILATOR_ARGS="$(AXI_VERILATOR_ARGS)" BUILD_DIR=$(AXI_BUILD) || touch $(BUILD_DIR)/axi.failed
+
 # Proof behind the exclusion of the cover point c_held_dropped
 held-proof:
 	@mkdir -p $(BUILD_DIR)
@@ -44,10 +65,12 @@ held-proof:
 # -----------------------------------------------------------------------------
 # Merge, annotate and report
 # -----------------------------------------------------------------------------
-report: mesh-runs unit-runs held-proof
+RUN_ROOTS := $(MESH_BUILD)/run $(UNIT_BUILD) $(AXI_BUILD)/run
+
+report:
 	@rm -rf $(MERGED) $(ANNOTATED) $(BUILD_DIR)/report
-	@find $(MESH_BUILD)/run $(UNIT_BUILD) -name status -printf '%h\n' | sort > $(BUILD_DIR)/runs.txt
-	@find $(MESH_BUILD)/run $(UNIT_BUILD) -name coverage.dat | sort > $(BUILD_DIR)/inputs.txt
+	@find $(RUN_ROOTS) -name status -printf '%h\n' | sort > $(BUILD_DIR)/runs.txt
+	@find $(RUN_ROOTS) -name coverage.dat | sort > $(BUILD_DIR)/inputs.txt
 	verilator_coverage --write $(MERGED) $$(cat $(BUILD_DIR)/inputs.txt)
 	verilator_coverage --annotate $(ANNOTATED) --annotate-all --annotate-min 1 $(MERGED) \
 	  > $(BUILD_DIR)/annotate.log 2>&1
@@ -56,7 +79,7 @@ report: mesh-runs unit-runs held-proof
 	$(PYTHON) $(COV_DIR)/report.py --data $(MERGED) --rtl $(ROOT)/rtl \
 	  --exclusions $(COV_DIR)/exclusions.txt --tool-log $(BUILD_DIR)/annotate.log \
 	  --out $(BUILD_DIR)/report --runs $$(cat $(BUILD_DIR)/runs.txt) || status=1; \
-	for part in mesh unit proof; do \
+	for part in mesh unit axi proof; do \
 	  if [ -e $(BUILD_DIR)/$$part.failed ]; then \
 	    echo "coverage: FAIL $$part runs failed"; status=1; fi; \
 	done; \
