@@ -145,9 +145,15 @@ package sw_axi_pkg;
   // --------------------------------------------------------------------------
   // Severity order DECERR over SLVERR over OKAY
   function automatic sw_axi_resp_e worst_resp(sw_axi_resp_e a, sw_axi_resp_e b);
-    if (a == RESP_DECERR || b == RESP_DECERR) return RESP_DECERR;
-    if (a == RESP_SLVERR || b == RESP_SLVERR) return RESP_SLVERR;
-    return RESP_OKAY;
+    sw_axi_resp_e worst;
+    if (a == RESP_DECERR || b == RESP_DECERR) begin
+      worst = RESP_DECERR;
+    end else if (a == RESP_SLVERR || b == RESP_SLVERR) begin
+      worst = RESP_SLVERR;
+    end else begin
+      worst = RESP_OKAY;
+    end
+    return worst;
   endfunction
 
   // Modifiable unless AxCACHE[1] is clear

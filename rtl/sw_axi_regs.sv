@@ -162,11 +162,13 @@ module sw_axi_regs
   assign report[3] = wr_err_rsp_i;
 
   function automatic int unsigned status_bit(sw_axi_err_e kind);
+    int unsigned bit_index;
     unique case (kind)
-      ERR_DECODE:      return NI_ERR_DECODE;
-      ERR_UNSUPPORTED: return NI_ERR_UNSUPPORTED;
-      default:         return NI_ERR_UNMATCHED;
+      ERR_DECODE:      bit_index = NI_ERR_DECODE;
+      ERR_UNSUPPORTED: bit_index = NI_ERR_UNSUPPORTED;
+      default:         bit_index = NI_ERR_UNMATCHED;
     endcase
+    return bit_index;
   endfunction
 
   always_comb begin

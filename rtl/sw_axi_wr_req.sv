@@ -99,14 +99,16 @@ module sw_axi_wr_req
     logic [PAGE_LSB-1:0] step;
     logic [PAGE_LSB-1:0] align_mask;
     logic [PAGE_LSB-1:0] wrap_mask;
+    logic [PAGE_LSB-1:0] next;
     step       = bytes_of(beats, size);
     align_mask = ~((PAGE_LSB'(1) << size) - PAGE_LSB'(1));
     wrap_mask  = (PAGE_LSB'(wrap_beats) << size) - PAGE_LSB'(1);
     unique case (burst)
-      BURST_FIXED: return addr;
-      BURST_WRAP:  return (addr & ~wrap_mask) | ((addr + step) & wrap_mask);
-      default:     return (addr & align_mask) + step;
+      BURST_FIXED: next = addr;
+      BURST_WRAP:  next = (addr & ~wrap_mask) | ((addr + step) & wrap_mask);
+      default:     next = (addr & align_mask) + step;
     endcase
+    return next;
   endfunction
 
   // --------------------------------------------------------------------------
