@@ -609,7 +609,7 @@ def entries_of_run():
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
-@cocotb.test()
+@cocotb.test(timeout_time=250, timeout_unit="us")
 async def test_cpl_zero_load(dut):
     """Exact cycle counts of one read and one write on an idle completer."""
     bench = Bench(dut, "zero_load", entries_of_run())
@@ -639,7 +639,7 @@ async def test_cpl_zero_load(dut):
     check.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=250, timeout_unit="us")
 async def test_cpl_every_length(dut):
     """Reads of 1 to 7 beats and writes of 1 to 5 beats at every size."""
     bench = Bench(dut, "every_length", entries_of_run(),
@@ -666,27 +666,27 @@ async def random_traffic(dut, name, packets, egress, memory, responses):
     bench.check.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=250, timeout_unit="us")
 async def test_cpl_random_fast(dut):
     """Random mix against a fast memory: back-to-back packets, ready held low by a full tracker."""
     await random_traffic(dut, "random_fast", 600, {}, {"r_switch": 0.9}, {})
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=250, timeout_unit="us")
 async def test_cpl_random_backpressure(dut):
     """Random mix with back-pressure on every channel, interleaved and out-of-order R."""
     await random_traffic(dut, "random_backpressure", 600, {"bubble": 0.2, "gap": 0.2},
                          {"ready": 0.5, "r_gap": 0.3, "b_gap": 0.3}, {"ready": 0.5})
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=250, timeout_unit="us")
 async def test_cpl_slow_memory(dut):
     """A slow memory keeps the tracker and staging full, so class 0 ready toggles at the limit."""
     await random_traffic(dut, "slow_memory", 300, {}, {"ready": 0.1, "r_gap": 0.8, "b_gap": 0.8},
                          {"ready": 0.8})
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=250, timeout_unit="us")
 async def test_cpl_stall_and_release(dut):
     """Memory stalled: reads fill the tracker and writes fill the staging, class 0 ready
     falls at the limit, and everything drains on release."""
@@ -726,7 +726,7 @@ async def test_cpl_stall_and_release(dut):
     check.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=250, timeout_unit="us")
 async def test_cpl_reset_mid_traffic(dut):
     """Reset in mid-traffic, then a packet presented at the first chance after reset."""
     bench = Bench(dut, "reset_mid_traffic", entries_of_run(),

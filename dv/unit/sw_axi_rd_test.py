@@ -466,7 +466,7 @@ def check_parts(env, ars, requests):
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
-@cocotb.test()
+@cocotb.test(timeout_time=250, timeout_unit="us")
 async def test_rd_latency(dut):
     """Zero-load cycles from AR to the request and from the response head to R."""
     env = await start(dut, "latency")
@@ -486,7 +486,7 @@ async def test_rd_latency(dut):
     assert r_delay == HEAD_TO_R, "response head to R %d, datasheet %d" % (r_delay, HEAD_TO_R)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=250, timeout_unit="us")
 async def test_rd_cut(dut):
     """Directed cutting of INCR, WRAP and FIXED reads at every size."""
     env = await start(dut, "cut")
@@ -576,7 +576,7 @@ def add_random_reads(env, count, ids, lengths):
                  trace=rng.randrange(2), idunq=rng.randrange(2))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=250, timeout_unit="us")
 async def test_rd_out_of_order(dut):
     """Responses returned in random order with gaps and back-pressure on R."""
     env = await random_traffic(dut, "out_of_order", 300, ids=(0, 1, 2, 3, 200),
@@ -590,14 +590,14 @@ async def test_rd_out_of_order(dut):
     assert late > 0, "no response came back out of order"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=250, timeout_unit="us")
 async def test_rd_long_bursts(dut):
     """Bursts longer than the tag pool complete by reusing their tags."""
     env = await random_traffic(dut, "long_bursts", 12, ids=(0, 1), lengths=(255, 200, 100))
     dut._log.info("%d sub-reads", len(env.requests))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=250, timeout_unit="us")
 async def test_rd_errors(dut):
     """DECERR and SLVERR are answered locally, in order with the same ID."""
     env = await start(dut, "errors")
@@ -621,7 +621,7 @@ async def test_rd_errors(dut):
     assert all(r["node"] == coord(1, 1, 1) for r in env.requests)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=250, timeout_unit="us")
 async def test_rd_hazard(dut):
     """Same-ID device reads and same-page reads wait for the earlier response."""
     env = await start(dut, "hazard")
@@ -675,7 +675,7 @@ async def test_rd_hazard(dut):
                ((4, address(other, 0x100), 1, 5, INCR), device), False)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=250, timeout_unit="us")
 async def test_rd_throughput(dut):
     """Four IDs of 16-beat bursts stream on R, with prompt and with late responses."""
     env = await start(dut, "throughput")
@@ -696,7 +696,7 @@ async def test_rd_throughput(dut):
         assert rate >= 0.75, "R rate %.3f below 0.75" % rate
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=250, timeout_unit="us")
 async def test_rd_unmatched(dut):
     """Responses of an unknown tag, wrong kind or wrong length are dropped."""
     env = await start(dut, "unmatched")
@@ -734,7 +734,7 @@ async def test_rd_unmatched(dut):
     assert len(env.err_rsp) == 4
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=250, timeout_unit="us")
 async def test_rd_reset(dut):
     """Reset in mid-traffic, ports closed in reset, AR taken in the first cycle after."""
     env = await random_traffic_start(dut, "reset")
@@ -765,7 +765,7 @@ async def test_rd_reset(dut):
     check_parts(env, env.accepted, env.requests)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=250, timeout_unit="us")
 async def test_rd_chain_reuse(dut):
     """A record number reused at once by the same ID keeps the order (model CE1)."""
     env = await start(dut, "chain_reuse")
@@ -785,7 +785,7 @@ async def test_rd_chain_reuse(dut):
     ]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=250, timeout_unit="us")
 async def test_rd_tag_order(dut):
     """Bursts longer than the tag pool, the later one answered first (model CE2)."""
     env = await start(dut, "tag_order")
@@ -807,7 +807,7 @@ async def test_rd_tag_order(dut):
     check_parts(env, env.accepted, env.requests)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=250, timeout_unit="us")
 async def test_rd_hazard_back_to_back(dut):
     """Two conflicting same-ID reads accepted as fast as the port allows (model CE5)."""
     env = await start(dut, "hazard_back_to_back")
@@ -827,7 +827,7 @@ async def test_rd_hazard_back_to_back(dut):
         )
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=250, timeout_unit="us")
 async def test_rd_alloc_at_rlast(dut):
     """A same-ID record allocated around the cycle of the previous RLAST (model CE6)."""
     env = await start(dut, "alloc_at_rlast")

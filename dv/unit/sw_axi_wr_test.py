@@ -502,7 +502,7 @@ async def prepared(dut, name, **options):
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
-@cocotb.test()
+@cocotb.test(timeout_time=250, timeout_unit="us")
 async def test_wr_cutting(dut):
     """INCR, WRAP and FIXED cutting with narrow sizes and responses out of order."""
     env = await prepared(dut, "cutting", reorder=6, rsp_delay=(0, 40))
@@ -536,7 +536,7 @@ async def test_wr_cutting(dut):
     env.checks.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=250, timeout_unit="us")
 async def test_wr_errors(dut):
     """DECERR and SLVERR answered locally, in order with the same ID."""
     env = await prepared(dut, "errors", rsp_delay=(10, 40))
@@ -567,7 +567,7 @@ async def test_wr_errors(dut):
     c.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=250, timeout_unit="us")
 async def test_wr_hazard(dut):
     """Same-ID writes to one node wait for the earlier write's responses."""
     env = await prepared(dut, "hazard", rsp_delay=(20, 60), aw_gap=0.0)
@@ -590,7 +590,7 @@ async def test_wr_hazard(dut):
     env.checks.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=250, timeout_unit="us")
 async def test_wr_random(dut):
     """Random writes on few IDs, pools exhausted, every channel stalled."""
     env = await prepared(dut, "random", aw_gap=0.1, w_gap=0.15, b_stall=0.3, req_stall=0.3,
@@ -626,7 +626,7 @@ async def test_wr_random(dut):
     env.checks.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=250, timeout_unit="us")
 async def test_wr_chain(dut):
     """Same-ID writes allocated around the cycle of the previous write's B."""
     env = await prepared(dut, "chain", aw_gap=0.0, w_gap=0.0, b_stall=0.0, req_stall=0.0,
@@ -650,7 +650,7 @@ async def test_wr_chain(dut):
     env.checks.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=250, timeout_unit="us")
 async def test_wr_latency(dut):
     """Zero-load cycle counts of the datasheet."""
     env = await prepared(dut, "latency", aw_gap=0.0, w_gap=0.0, b_stall=0.0, req_stall=0.0,
@@ -676,7 +676,7 @@ async def test_wr_latency(dut):
     c.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=250, timeout_unit="us")
 async def test_wrperf_rate(dut):
     """16-beat writes through whole-packet admission on eight slots."""
     env = await prepared(dut, "rate", aw_gap=0.0, w_gap=0.0, b_stall=0.0, reorder=1,
@@ -693,7 +693,7 @@ async def test_wrperf_rate(dut):
     env.checks.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=250, timeout_unit="us")
 async def test_wr_reset(dut):
     """Reset in mid-traffic, then a write in the first cycle after reset."""
     env = await prepared(dut, "reset_first", rsp_delay=(5, 30))
@@ -735,7 +735,7 @@ async def test_wr_reset(dut):
     after.checks.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=250, timeout_unit="us")
 async def test_wrdrop_unmatched(dut):
     """Responses with a free tag, a read kind or a length are dropped and reported."""
     params = run_params()

@@ -21,7 +21,7 @@ def outside(env, offset=0x80):
 # -----------------------------------------------------------------------------
 # DECERR and SLVERR without injection
 # -----------------------------------------------------------------------------
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def local_errors(dut):
     """DECERR for a node outside the mesh, SLVERR for long device bursts, each
     in the order of its ID between normal transactions, counted and captured."""
@@ -56,7 +56,7 @@ async def local_errors(dut):
     await env.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def memory_errors(dut):
     """SLVERR from the tile memory travels back per beat on R and as the worst
     part response on B, and is not counted as a local error."""
@@ -75,7 +75,7 @@ async def memory_errors(dut):
 # -----------------------------------------------------------------------------
 # Registers
 # -----------------------------------------------------------------------------
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def registers(dut):
     """Counters, first-error capture and re-arming, W1C, interrupt enable and
     unmapped addresses over APB."""

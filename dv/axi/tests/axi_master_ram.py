@@ -16,7 +16,7 @@ from model.axi import tile_address
 RAM_BYTES = 1 << 16
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def master_ram(dut):
     """Stock cocotbext-axi managers and memories on every tile: concurrent
     writes of random length and alignment on several IDs to remote tiles, read

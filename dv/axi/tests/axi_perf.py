@@ -107,7 +107,7 @@ def report_memory(env, memory, kind):
 # -----------------------------------------------------------------------------
 # Throughput targets
 # -----------------------------------------------------------------------------
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def read_throughput(dut):
     """One manager reads 16-beat bursts on four IDs from a memory two hops
     away; data beats per cycle at its R channel."""
@@ -134,7 +134,7 @@ async def read_throughput(dut):
     await env.finish(registers=False)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def write_throughput(dut):
     """One manager writes 16-beat bursts on four IDs to a memory two hops away;
     data beats per cycle accepted at its W channel."""
@@ -300,7 +300,7 @@ def legs(times, direction, distance, beats):
     return found, expected, memory
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def zero_load(dut):
     """One-beat and three-beat reads and writes between tiles two hops apart on
     an idle mesh, every ready high; each leg against the datasheet."""

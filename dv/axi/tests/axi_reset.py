@@ -13,7 +13,7 @@ from model.axi import READ, WRITE
 # -----------------------------------------------------------------------------
 # Reset in mid-traffic
 # -----------------------------------------------------------------------------
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def reset_traffic(dut):
     """A fabric reset while every tile has reads and writes in flight: nothing
     is offered or accepted during reset, and traffic after it completes with
@@ -40,7 +40,7 @@ async def reset_traffic(dut):
     await random_run(env, 8, 0.2, (0, 30), ids=4)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def reset_first_cycle(dut):
     """AR, AW with W and an APB read presented in the first cycle after the
     interfaces leave reset, on every tile: none is lost and every one
@@ -142,7 +142,7 @@ async def reset_first_cycle(dut):
 # -----------------------------------------------------------------------------
 # Wakeup
 # -----------------------------------------------------------------------------
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def wakeup(dut):
     """AWAKEUP of the manager port rises at least a cycle before AWVALID or
     ARVALID, stays high while they are, and falls once the tracker is empty.

@@ -31,7 +31,7 @@ async def write_then_read(env, tile, txn):
 # -----------------------------------------------------------------------------
 # Directed
 # -----------------------------------------------------------------------------
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def smoke(dut):
     """One-beat writes and reads between every pair of tiles, own tile included."""
     env = AxiEnv(dut)
@@ -48,7 +48,7 @@ async def smoke(dut):
     await env.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def burst_types(dut):
     """Every burst type, every size, unaligned starts and strobes, written and
     read back on a remote tile."""
@@ -81,7 +81,7 @@ async def burst_types(dut):
     await env.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def long_bursts(dut):
     """4 KB bursts of full beats and 256-beat bursts of 4-byte beats in both
     directions, more parts than tags (A2)."""
@@ -110,7 +110,7 @@ async def long_bursts(dut):
     await env.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def same_id_streams(dut):
     """Streams of one ID to one node and to many nodes, short and long bursts
     mixed, so responses must be put back in order."""
@@ -130,7 +130,7 @@ async def same_id_streams(dut):
     await env.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def hazards(dut):
     """Same-ID device transactions to one node and same-ID overlapping writes
     and reads; device order and overlap order are checked at the memory."""
@@ -156,7 +156,7 @@ async def hazards(dut):
     await env.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def single_id_reuse(dut):
     """One manager on one ID mixes long and short bursts to several nodes, so
     record and tag numbers are reused while successors wait (A3)."""
@@ -181,7 +181,7 @@ async def single_id_reuse(dut):
     await env.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def fixed_writes(dut):
     """FIXED writes longer than one part to one address, with the memory
     answering parts out of order; the final memory must hold the last beat (A4)."""
@@ -237,7 +237,7 @@ async def check_pool_use(env, tile):
             env.error("tile %d shows %d %s in use, pool of %d" % (tile, value, name, limit))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def random_traffic(dut):
     """Random bursts of every type between all tiles, light back-pressure."""
     env = AxiEnv(dut)
@@ -245,7 +245,7 @@ async def random_traffic(dut):
     await random_run(env, 24, 0.1, (0, 20))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def backpressure(dut):
     """Random bursts with heavy back-pressure on every channel of both ports
     and slow memories."""
@@ -254,7 +254,7 @@ async def backpressure(dut):
     await random_run(env, 16, 0.5, (5, 60))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def hotspot(dut):
     """Every tile reads and writes the memory of one tile, which is slow and
     back-pressures every channel, so its tracker and staging fill and request
@@ -275,7 +275,7 @@ async def hotspot(dut):
     await env.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def long_backpressure(dut):
     """256-beat and 4 KB bursts between every tile and its farthest tile, both
     directions at once, with back-pressure on every channel, so R and W stall
