@@ -180,7 +180,7 @@ mutants:
 	python3 dv/mutants/mutants.py run --jobs $(or $(JOBS),4)
 
 mutants-ci:
-	python3 dv/mutants/mutants.py run --ci --jobs $(or $(JOBS),4)
+	python3 dv/mutants/mutants.py run --ci --jobs $(or $(JOBS),8)
 
 # ----------------------------------------------------------------------------
 # Continuous integration: the README's test command

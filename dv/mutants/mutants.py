@@ -23,6 +23,7 @@ import hashlib
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
@@ -30,6 +31,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "mutants.csv"
+RUN_LIMIT_SECONDS = 1200
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "in_ci", "note"]
 
 # ----------------------------------------------------------------------------
@@ -409,12 +411,21 @@ def run_one(row, keep):
             return row, "no result", f"{where}, the copy does not build without the fault"
         return row, "does not build", f"{where}, {log.relative_to(ROOT)}"
 
+    # A run past the wall-clock limit is stopped and counts as no result, never
+    # as a kill; only the testbench's own cycle watchdog can kill a hang.
     command = f"make {row['test']}"
     with log.open("w") as handle:
-        result = subprocess.run(
-            command, shell=True, cwd=work, stdout=handle, stderr=subprocess.STDOUT
+        process = subprocess.Popen(
+            command, shell=True, cwd=work, stdout=handle, stderr=subprocess.STDOUT,
+            start_new_session=True
         )
-    if result.returncode == 0:
+        try:
+            returncode = process.wait(timeout=RUN_LIMIT_SECONDS)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return row, "no result", f"{where}, stopped after {RUN_LIMIT_SECONDS} s"
+    if returncode == 0:
         outcome, reason = "survived", ""
     else:
         outcome, reason = failure_of(log.read_text(errors="replace"))
