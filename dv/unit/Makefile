@@ -108,6 +108,20 @@ RUNS_cpl := \
   cpl_e16:cpl:sw_axi_cpl_tb:test_cpl:CPL_ENTRIES=16 \
   cpl_e4:cpl:sw_axi_cpl_tb:test_cpl:CPL_ENTRIES=4
 
+RUNS_cplind := \
+  cplind_e16:cplind:sw_axi_cpl_ind_tb:test_cplind:CPL_ENTRIES=16 \
+  cplind_e4:cplind:sw_axi_cpl_ind_tb:test_cplind:CPL_ENTRIES=4
+
+AXI_REGS_FILES := \
+  rtl/sw_pkg.sv \
+  rtl/sw_axi_pkg.sv \
+  rtl/sw_axi_reg_pkg.sv \
+  rtl/sw_axi_regs.sv
+
+RUNS_axiregs := \
+  axi_regs:axiregs:sw_axi_regs_tb:test_regs: \
+  axi_regs_lone:axiregs:sw_axi_regs_tb:test_lone:
+
 MODULE_route    := test_route_unit
 MODULE_alloc    := test_allocators
 MODULE_sideband := test_sideband
@@ -120,13 +134,19 @@ MODULE_cpl      := sw_axi_cpl_test
 FILES_axird     := $(AXI_RD_FILES)
 FILES_axiwr     := $(AXI_WR_FILES)
 FILES_cpl       := $(AXI_CPL_FILES)
+MODULE_cplind   := sw_axi_cpl_ind_test
+FILES_cplind    := $(AXI_CPL_FILES)
+MODULE_axiregs  := sw_axi_regs_test
+FILES_axiregs   := $(AXI_REGS_FILES)
 
 # Test cases that fail against the specification and stay in as known issues,
 # each listed with its reason in the unit test section of the documentation.
-# Entries are run/case.
-KNOWN_ISSUES ?=
+# Entries are run/case. axi_regs_lone drives APB access phases without a
+# setup phase, which the AXI5 NI datasheet (section 9.1) says are ignored but
+# the register block's APB assumption reports as a failure.
+KNOWN_ISSUES ?= axi_regs_lone
 
-UNITS     := $(if $(strip $(UNIT)),$(UNIT),route alloc sideband axird axiwr cpl)
+UNITS     := $(if $(strip $(UNIT)),$(UNIT),route alloc sideband axird axiwr cpl cplind axiregs)
 fields     = $(subst :, ,$(1))
 RUNS      := $(foreach u,$(UNITS),$(RUNS_$(u)))
 RUNS      := $(if $(strip $(ONLY)),$(foreach r,$(RUNS),$(if $(filter $(ONLY),$(word 1,$(call fields,$(r)))),$(r))),$(RUNS))
