@@ -361,9 +361,6 @@ questions below are open.
   parts, but the datasheet does not say which part's BTRACE it carries. The
   testbench memory gives BTRACE equal to AWTRACE on every part, so the point is
   not exercised.
-* The request header has no lock field, so the memory never sees an exclusive
-  access, and the value of ``arlock`` and ``awlock`` on the manager port is not
-  stated. The tests do not check it.
 * WLAST is taken from the manager and not checked against AWLEN. What happens
   when the two disagree is not stated, and the tests keep them consistent.
 * An error report is counted when the transaction is accepted or when it is

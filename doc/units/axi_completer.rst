@@ -297,7 +297,7 @@ ready rule of section 7 in every cycle.
                                  first cycle after reset
    ============================  ============================================================
 
-The runs are made by ``make -C dv/unit -f sw_axi_cpl.mk test`` (``SIM=verilator``
+The runs are made by ``make -C dv/unit test UNIT=cpl`` (``SIM=verilator``
 for Verilator, ``SEED=n`` for another seed), with CPL_ENTRIES of 16 and 4. All
 seven tests of both runs pass on the simulator with seeds 1 to 4 and on
 Verilator with seed 1.
