@@ -1268,8 +1268,9 @@ runs in every simulation.
 
 Every proof must close in full, by k-induction with the smtbmc engine or by
 PDR (abc pdr), which needs no depth. A proof that fails, ends undecided or
-runs past 240 s fails the target, and so does a missing tool. The target
-prints one line per proof and took 2 min 28 s on two cores.
+runs past 480 s fails the target, and so does a missing tool. The target
+prints one line per proof and took 2 min 38 s on two cores of a loaded
+machine.
 
 9.1 Proofs
 ----------
@@ -1328,8 +1329,14 @@ The proofs and their results are listed below. Each was run by ``make formal``.
                           after its last tag.
    axi_rd_pool.rec3_tag2  As above                                              3 records, 2 tags         smtbmc bitwuzla  full, k=4  Pass
    axi_rd_pool.rec4_tag4  As above                                              4 records, 4 tags         smtbmc bitwuzla  full, k=4  Pass
-   axi_rd_pool.ret        As above with the read return and the order chain,    2 records, 2 tags         smtbmc bitwuzla  13 cycles  Pass
-                          and a freed tag never takes a later response.
+   axi_rd_pool.ret        As above with the read return and the order chain,    2 records, 2 tags         smtbmc bitwuzla  full, k=2  Pass
+                          a freed tag never takes a later response, every
+                          response packet is taken, R never streams a waiting
+                          record, and the chain gets allocations of free
+                          records and releases of live records that do not
+                          wait.
+   axi_rd_pool.ret_rec3   As above                                              3 records, 2 tags         smtbmc bitwuzla  full, k=2  Pass
+   axi_rd_pool.ret_tag3   As above                                              2 records, 3 tags         smtbmc bitwuzla  full, k=2  Pass
    axi_wr_pool.rec2_tag3  No write tag or record is allocated twice, parts in   Write return with the     smtbmc bitwuzla  full, k=4  Pass
                           flight equal the record's busy tags, every busy tag   order chain, 2 records,
                           names a live record, and B is given only once every   3 tags
@@ -1341,8 +1348,21 @@ The proofs and their results are listed below. Each was run by ``make formal``.
 The AXI5 network interface proofs were each shown to fail on copies with one
 planted fault (a busy tag allocated again, a record freed early, a tag freed
 late, B before the last response, no same-cycle release in the order chain).
-The read return proof is bounded at 13 cycles, because a deeper run took
-about five minutes to reach 14 cycles and abc pdr did not converge on it.
+The read return proofs close by induction because the harness also asserts
+how the return's state matches the pools. Every busy tag is owed, has its
+header in the input register, is taking data or holds all of it. The beats
+left of the current transaction equal the beats of its tags not yet streamed
+plus those not yet cut, and every beat between the buffer read and R that
+frees a tag or a record names a busy one that no other beat frees. These
+invariants are assertions of the harness, not assumptions. With four records
+and four tags the same proof passed in 117 s by hand, and it is not part of
+``make formal`` to keep the stage short. Nine planted faults in copies of the
+read return and the table (a buffer read one beat early, a record freed at
+every part end, a tag released early and others) each failed the strengthened
+harness within eight cycles. The proofs are of safety only: a tag or record
+that is never freed is not proved, and the fabric stand-in sends only matched,
+whole packets, so the drop of an unmatched response is tested in the unit
+testbenches alone.
 
 The waiting bound of the age arbiter is NUM_REQS + 1 grants to others. A
 requester that wins has its age reset to zero and can never again be older
@@ -1391,6 +1411,9 @@ of the interface, checked as listed below.
    A head asks for an output VC only while its      vc_alloc            Router request, ``a_va_grant_free_head``
    input VC owns none                                                   (input unit)
    A VC grant goes only to a speculative request    sw_alloc            vc_alloc proof and the router's request
+   A free record is allocated, and only a live      axi_order_chain     axi_rd_pool.ret, ret_rec3 and ret_tag3 for
+   record that does not wait is released                                the read direction. Not checked for the
+                                                                        write direction
    The waiting request is held, in the upper class  age_arbiter         Not checked. A head whose selected port
    where there are classes, and ages count as the                       changes moves to another arbiter and starts
    input unit counts them                                               its wait again there

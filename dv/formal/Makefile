@@ -26,6 +26,8 @@ PROOFS := input_unit \
           axi_rd_pool.rec3_tag2 \
           axi_rd_pool.rec4_tag4 \
           axi_rd_pool.ret \
+          axi_rd_pool.ret_rec3 \
+          axi_rd_pool.ret_tag3 \
           axi_wr_pool.rec2_tag3 \
           axi_wr_pool.rec3_tag2 \
           axi_wr_pool.rec4_tag4

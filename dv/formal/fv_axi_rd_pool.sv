@@ -505,4 +505,340 @@ module fv_axi_rd_pool
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Read return strengthening
+  // --------------------------------------------------------------------------
+  // The beats between the buffer read and R are held in slots, oldest first:
+  // the queue entries from the read pointer, then the beat of the read in
+  // flight. A slot with tag_release frees its tag as it leaves on R, and a
+  // slot with last frees its record.
+  if (WITH_RET) begin : g_ret_check
+    localparam int unsigned QUEUE_DEPTH = 3;
+    localparam int unsigned SLOTS = QUEUE_DEPTH + 1;
+
+    // Return and chain state
+    logic                                  in_valid;
+    logic                                  in_packet;
+    logic                                  in_last;
+    sw_axi_rsp_hdr_t                       in_header;
+    logic                                  keep;
+    logic                 [     TAG_W-1:0] cap_tag_index;
+    logic                 [PART_LEN_W-1:0] cap_len;
+    logic                 [    BEAT_W-1:0] cap_beat;
+    logic                                  cur_valid;
+    logic                 [ REC_IDX_W-1:0] cur_rec_index;
+    logic                                  cur_local;
+    logic                 [PART_IDX_W-1:0] cur_part;
+    logic                 [    BEAT_W-1:0] cur_beat;
+    logic                 [ AXI_LEN_W-1:0] cur_left;
+    logic                                  next_valid;
+    logic                 [ REC_IDX_W-1:0] next_rec_index;
+    logic                 [           1:0] queue_count;
+    logic                 [           1:0] queue_rd;
+    logic                 [           1:0] queue_wr;
+    sw_axi_rd_beat_info_t                  queue_info     [QUEUE_DEPTH];
+    logic                 [RD_RECORDS-1:0] chain_live;
+
+    assign in_valid       = g_ret.u_ret.in_valid_q;
+    assign in_packet      = g_ret.u_ret.in_packet_q;
+    assign in_last        = g_ret.u_ret.in_beat_q.last;
+    assign in_header      = sw_axi_rsp_hdr_t'(g_ret.u_ret.in_beat_q.data);
+    assign keep           = g_ret.u_ret.keep_q;
+    assign cap_tag_index  = g_ret.u_ret.cap_tag_q;
+    assign cap_len        = g_ret.u_ret.cap_len_q;
+    assign cap_beat       = g_ret.u_ret.cap_beat_q;
+    assign cur_valid      = g_ret.u_ret.cur_valid_q;
+    assign cur_rec_index  = g_ret.u_ret.cur_rec_q;
+    assign cur_local      = g_ret.u_ret.cur_local_q;
+    assign cur_part       = g_ret.u_ret.cur_part_q;
+    assign cur_beat       = g_ret.u_ret.cur_beat_q;
+    assign cur_left       = g_ret.u_ret.cur_left_q;
+    assign next_valid     = g_ret.u_ret.next_valid_q;
+    assign next_rec_index = g_ret.u_ret.next_rec_q;
+    assign queue_count    = g_ret.u_ret.queue_count_q;
+    assign queue_rd       = g_ret.u_ret.queue_rd_q;
+    assign queue_wr       = g_ret.u_ret.queue_wr_q;
+    assign chain_live     = g_ret.u_chain.live_q;
+
+    for (genvar entry = 0; entry < QUEUE_DEPTH; entry++) begin : g_entry
+      assign queue_info[entry] = g_ret.u_ret.queue_info_q[entry];
+    end
+
+    // Slots, and the tags and records they free
+    logic                 [     SLOTS-1:0]                slot_valid;
+    sw_axi_rd_beat_info_t [     SLOTS-1:0]                slot;
+    logic                 [     SLOTS-1:0]                slot_release;
+    logic                 [     SLOTS-1:0]                slot_last;
+    logic                 [     SLOTS-1:0][TAG_SEL_W-1:0] slot_tag;
+    logic                 [     SLOTS-1:0][REC_SEL_W-1:0] slot_rec;
+    logic                 [   RD_TAGS-1:0]                released;
+    logic                 [RD_RECORDS-1:0]                finished;
+    logic                 [RD_RECORDS-1:0]                in_slots;
+
+    function automatic int unsigned queue_index(int unsigned position);
+      return (position >= QUEUE_DEPTH) ? position - QUEUE_DEPTH : position;
+    endfunction
+
+    always_comb begin
+      released = '0;
+      finished = '0;
+      in_slots = '0;
+
+      for (int k = 0; k < QUEUE_DEPTH; k++) begin
+        slot_valid[k] = k < int'(queue_count);
+        slot[k]       = queue_info[queue_index(int'(queue_rd)+k)];
+      end
+      slot_valid[QUEUE_DEPTH] = g_ret.u_ret.s1_valid_q;
+      slot[QUEUE_DEPTH]       = g_ret.u_ret.s1_info_q;
+
+      for (int k = 0; k < SLOTS; k++) begin
+        slot_release[k] = slot_valid[k] && slot[k].tag_release;
+        slot_last[k]    = slot_valid[k] && slot[k].last;
+        slot_tag[k]     = slot[k].tag[TAG_SEL_W-1:0];
+        slot_rec[k]     = slot[k].rec[REC_SEL_W-1:0];
+        if (slot_release[k]) begin
+          released[slot_tag[k]] = 1'b1;
+        end
+        if (slot_last[k]) begin
+          finished[slot_rec[k]] = 1'b1;
+        end
+        if (slot_valid[k]) begin
+          in_slots[slot_rec[k]] = 1'b1;
+        end
+      end
+    end
+
+    // Beats and parts held by live tags, per record and ahead of R
+    logic        [ REC_SEL_W-1:0] cur_rec;
+    logic        [ REC_SEL_W-1:0] next_rec;
+    logic        [ TAG_SEL_W-1:0] head_tag;
+    logic        [ TAG_SEL_W-1:0] cap_tag;
+    logic                         head;
+    logic        [   RD_TAGS-1:0] tag_full;
+    logic        [RD_RECORDS-1:0] is_cur;
+    logic        [RD_RECORDS-1:0] is_next;
+    int unsigned                  held_beats  [RD_RECORDS];
+    int unsigned                  held_parts  [RD_RECORDS];
+    int unsigned                  ahead_beats;
+    int unsigned                  ahead_parts;
+    logic                         hit_found;
+    logic        [ TAG_SEL_W-1:0] hit_tag;
+
+    assign cur_rec  = cur_rec_index[REC_SEL_W-1:0];
+    assign next_rec = next_rec_index[REC_SEL_W-1:0];
+    assign head     = in_valid && !in_packet;
+    assign head_tag = in_header.tag[TAG_SEL_W-1:0];
+    assign cap_tag  = cap_tag_index[TAG_SEL_W-1:0];
+
+    always_comb begin
+      for (int t = 0; t < RD_TAGS; t++) begin
+        tag_full[t] = tag_count[t] == BEAT_W'(tag_len[t]) + BEAT_W'(1);
+      end
+      for (int r = 0; r < RD_RECORDS; r++) begin
+        is_cur[r]     = cur_valid && (cur_rec == REC_SEL_W'(r));
+        is_next[r]    = next_valid && (next_rec == REC_SEL_W'(r));
+        held_beats[r] = 0;
+        held_parts[r] = 0;
+        for (int t = 0; t < RD_TAGS; t++) begin
+          if (live_tag_q[t] && (owner_q[t] == REC_SEL_W'(r))) begin
+            held_beats[r] += int'(tag_len[t]) + 1;
+            held_parts[r] += 1;
+          end
+        end
+      end
+
+      ahead_beats = 0;
+      ahead_parts = 0;
+      hit_found   = 1'b0;
+      hit_tag     = '0;
+      for (int t = 0; t < RD_TAGS; t++) begin
+        if (live_tag_q[t] && (owner_q[t] == cur_rec) && (tag_seq[t] >= cur_part)) begin
+          ahead_beats += int'(tag_len[t]) + 1;
+          ahead_parts += 1;
+        end
+        if (live_tag_q[t] && (owner_q[t] == cur_rec) && (tag_seq[t] == cur_part)) begin
+          hit_found = 1'b1;
+          hit_tag   = TAG_SEL_W'(t);
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_ni) begin
+        // Order chain inputs as its own proof assumes them
+        assert (chain_live == live_rec_q);
+        if (rec_free_valid) begin
+          assert (!waiting[free_rec]);
+        end
+        if (cur_valid) begin
+          assert (!waiting[cur_rec]);
+        end
+        for (int r = 0; r < RD_RECORDS; r++) begin
+          if (live_rec_q[r] && u_table.rec_taken_q[r]) begin
+            assert (!waiting[r]);
+          end
+        end
+
+        // A tag is owed, has its header in the input register, takes data,
+        // or holds all of its data
+        for (int t = 0; t < RD_TAGS; t++) begin
+          if (owed_q[t]) begin
+            assert (!tag_seen[t] && (tag_count[t] == '0));
+            assert (owed_len_q[t] == tag_len[t]);
+            assert (!arriving[t]);
+            assert (!(head && (head_tag == TAG_SEL_W'(t))));
+          end
+          if (live_tag_q[t] && !tag_seen[t]) begin
+            assert (tag_count[t] == '0);
+            assert (owed_q[t] || (head && (head_tag == TAG_SEL_W'(t))));
+          end
+          if (live_tag_q[t] && tag_seen[t]) begin
+            assert (tag_full[t] || (in_packet && (cap_tag == TAG_SEL_W'(t))));
+          end
+        end
+
+        // Input register and capture against the fabric's packet
+        if (head) begin
+          assert (!in_last);
+          assert (in_header.kind == KIND_RD_RSP);
+          assert (32'(in_header.tag) < RD_TAGS);
+          assert (live_tag_q[head_tag] && !tag_seen[head_tag]);
+          assert (in_header.len == tag_len[head_tag]);
+          assert (pkt_active_q && (pkt_tag_q == head_tag));
+          assert (pkt_left_q == BEAT_W'(in_header.len) + BEAT_W'(1));
+        end
+        if (in_packet) begin
+          assert (keep);
+          assert (32'(cap_tag_index) < RD_TAGS);
+          assert (live_tag_q[cap_tag] && tag_seen[cap_tag] && !owed_q[cap_tag]);
+          assert (cap_len == tag_len[cap_tag]);
+          assert (tag_count[cap_tag] == cap_beat);
+          assert (cap_beat <= BEAT_W'(cap_len));
+          if (in_valid) begin
+            assert (in_last == (cap_beat == BEAT_W'(cap_len)));
+            if (in_last) begin
+              assert (!pkt_active_q);
+            end else begin
+              assert (pkt_active_q && (pkt_tag_q == cap_tag));
+              assert (pkt_left_q == BEAT_W'(cap_len) - cap_beat);
+            end
+          end else begin
+            assert (pkt_active_q && (pkt_tag_q == cap_tag));
+            assert (pkt_left_q == BEAT_W'(cap_len) + BEAT_W'(1) - cap_beat);
+          end
+        end else if (!in_valid) begin
+          assert (!pkt_active_q);
+        end
+
+        // A local record has no parts, a cut one holds its beats in tags
+        // until R takes it
+        for (int r = 0; r < RD_RECORDS; r++) begin
+          if (live_rec_q[r]) begin
+            assert (left_q[r] <= LEFT_W'(rec[r].len) + LEFT_W'(1));
+            if (rec[r].local_err) begin
+              assert (!cutting_q[r] && (parts_q[r] == '0));
+              assert (left_q[r] == LEFT_W'(rec[r].len) + LEFT_W'(1));
+            end else begin
+              assert (cutting_q[r] == (left_q[r] != '0));
+            end
+            if (!u_table.rec_taken_q[r] || is_next[r]) begin
+              assert (held_beats[r] + int'(left_q[r]) == int'(rec[r].len) + 1);
+              assert (held_parts[r] == int'(parts_q[r]));
+              assert (!in_slots[r]);
+            end else begin
+              assert (is_cur[r] || is_next[r] || finished[r]);
+            end
+          end
+        end
+        for (int t = 0; t < RD_TAGS; t++) begin
+          if (live_tag_q[t]) begin
+            assert (!rec[owner_q[t]].local_err);
+            if (!is_cur[owner_q[t]]) begin
+              assert (released[t] == finished[owner_q[t]]);
+            end
+            for (int u = t + 1; u < RD_TAGS; u++) begin
+              if (live_tag_q[u] && (owner_q[u] == owner_q[t])) begin
+                assert (tag_seq[u] != tag_seq[t]);
+              end
+            end
+          end
+        end
+
+        // Current and next transaction on R
+        if (next_valid) begin
+          assert (cur_valid);
+          assert (32'(next_rec_index) < RD_RECORDS);
+          assert (next_rec_index != cur_rec_index);
+          assert (live_rec_q[next_rec] && u_table.rec_taken_q[next_rec]);
+        end
+        if (cur_valid) begin
+          assert (32'(cur_rec_index) < RD_RECORDS);
+          assert (live_rec_q[cur_rec] && u_table.rec_taken_q[cur_rec]);
+          assert (cur_local == rec[cur_rec].local_err);
+          assert (!finished[cur_rec]);
+          assert (cur_left <= rec[cur_rec].len);
+        end
+        if (cur_valid && !cur_local) begin
+          assert (cur_part <= parts_q[cur_rec]);
+          assert (ahead_parts == int'(parts_q[cur_rec] - cur_part));
+          assert (int'(cur_left) + 1 + int'(cur_beat) == ahead_beats + int'(left_q[cur_rec]));
+          if (hit_found) begin
+            assert (cur_beat <= BEAT_W'(tag_len[hit_tag]));
+            assert (cur_beat <= tag_count[hit_tag]);
+          end else begin
+            assert (cur_beat == '0);
+          end
+          for (int t = 0; t < RD_TAGS; t++) begin
+            if (live_tag_q[t] && (owner_q[t] == cur_rec)) begin
+              assert (released[t] == (tag_seq[t] < cur_part));
+            end
+          end
+        end
+
+        // Slots
+        assert (32'(queue_count) + 32'(g_ret.u_ret.s1_valid_q) <= QUEUE_DEPTH);
+        assert (32'(queue_rd) < QUEUE_DEPTH);
+        assert (32'(queue_wr) == queue_index(int'(queue_rd) + int'(queue_count)));
+        for (int k = 0; k < SLOTS; k++) begin
+          if (slot_valid[k]) begin
+            assert (32'(slot[k].rec) < RD_RECORDS);
+            assert (live_rec_q[slot_rec[k]] && u_table.rec_taken_q[slot_rec[k]]);
+            assert (slot[k].local_err == rec[slot_rec[k]].local_err);
+            if (slot[k].local_err) begin
+              assert (!slot[k].tag_release);
+            end else if (slot[k].last) begin
+              assert (slot[k].tag_release);
+            end
+            if (!slot[k].last) begin
+              assert (is_cur[slot_rec[k]] || finished[slot_rec[k]]);
+            end
+          end
+          if (slot_release[k]) begin
+            assert (32'(slot[k].tag) < RD_TAGS);
+            assert (live_tag_q[slot_tag[k]] && tag_full[slot_tag[k]]);
+            assert (owner_q[slot_tag[k]] == slot_rec[k]);
+            for (int j = k + 1; j < SLOTS; j++) begin
+              if (slot_release[j]) begin
+                assert (slot_tag[j] != slot_tag[k]);
+              end
+            end
+          end
+          if (slot_last[k]) begin
+            assert (!cutting_q[slot_rec[k]]);
+            for (int t = 0; t < RD_TAGS; t++) begin
+              if (live_tag_q[t] && (owner_q[t] == slot_rec[k])) begin
+                assert (released[t]);
+              end
+            end
+            for (int j = k + 1; j < SLOTS; j++) begin
+              if (slot_valid[j]) begin
+                assert (slot_rec[j] != slot_rec[k]);
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
 endmodule
