@@ -1267,8 +1267,9 @@ property is also written as concurrent SVA in the RTL (section 9.3), where it
 runs in every simulation.
 
 Every proof must close in full, by k-induction with the smtbmc engine or by
-PDR (abc pdr), which needs no depth. A proof that fails, ends undecided or
-runs past 480 s fails the target, and so does a missing tool. The target
+PDR (abc pdr), which needs no depth. A proof that fails, ends undecided,
+passes only to a bound or runs past 480 s fails the target, and so does a
+missing tool. The target
 prints one line per proof and took 2 min 38 s on two cores of a loaded
 machine.
 

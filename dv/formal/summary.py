@@ -42,9 +42,10 @@ def judge(run_dir, exit_code):
         return "PASS", "full"
     if re.search(r"engine_\d+ \(abc pdr\) returned PASS", log):
         return "PASS", "full"
+    # A bounded run passes its depth only, and every proof must close in full
     steps = re.findall(r"Checking assertions in step (\d+)", log)
     if steps:
-        return "PASS", f"{max(int(step) for step in steps) + 1} cycles"
+        return "BOUNDED", f"{max(int(step) for step in steps) + 1} cycles"
     return "ERROR", "-"
 
 
