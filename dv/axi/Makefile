@@ -42,7 +42,7 @@ sim_run_verilator = mkdir -p $(VL_BUILD) && cd $(RUN_DIR) && \
   flock $(VL_BUILD).lock $(VL_MAKE) $(VL_BUILD)/Vtop > build.log 2>&1 && \
   $(VL_MAKE) > sim.log 2>&1; echo $$? > sim.rc
 
-COCOTB_MODULES := axi_traffic,axi_errors,axi_reset,axi_perf,axi_master_ram
+COCOTB_MODULES := axi_traffic,axi_errors,axi_reset,axi_perf,axi_master_ram,axi_order_rules
 SIM_TOP        := sw_axi_mesh_tb
 TB_FILELIST    := $(ROOT)/dv/tb/sw_axi_mesh_tb.f
 
@@ -79,11 +79,17 @@ REGRESSION := \
   long_backpressure:2x2x2:22:min \
   hotspot:2x2x2:19:min \
   backpressure:2x2x2:20:min \
-  zero_load:2x2x2:1:default
+  zero_load:2x2x2:1:default \
+  hazard_hold:2x2x2:23:default \
+  hazard_aw_hold:2x2x2:28:default \
+  class0_turn:2x2x2:24:default \
+  error_collisions:2x2x2:25:default \
+  unmatched_response:2x2x2:26:default
 
 # Runs that fail against the datasheet and stay in as known issues, each with
 # a line in the known issues of the test plan
-KNOWN_ISSUES ?=
+# hazard_aw_hold: an AW is taken while a write waits on a same-ID hazard
+KNOWN_ISSUES ?= hazard_aw_hold_2x2x2_28_default
 
 # Targets on 4x4x4 (make perf)
 PERF_RUNS := \

@@ -2,6 +2,8 @@
 // sw_axi_mesh_tb.sv : cocotb testbench top of the mesh with AXI5 tiles
 // ============================================================================
 
+`include "sw_assert.svh"
+
 module sw_axi_mesh_tb
   import sw_pkg::*;
   import sw_axi_pkg::*;
@@ -224,6 +226,47 @@ module sw_axi_mesh_tb
     logic                  ni_pslverr;
     logic                  ni_irq;
 
+    // Test-only controls at the node ports, transparent at their start values
+    logic [   SPACE_W-1:0] tx_space_limit = '1;
+    logic                  rx_inject = 1'b0;
+    logic                  rx_tvalid = 1'b0;
+    logic [AXI_DATA_W-1:0] rx_tdata = '0;
+    logic                  rx_tlast = 1'b0;
+    logic [   COORD_W-1:0] rx_tid = '0;
+    logic                  rx_tuser = 1'b0;
+
+    logic [   SPACE_W-1:0] request_space;
+    logic                  ni_rx_tvalid;
+    logic                  ni_rx_tready;
+    logic [AXI_DATA_W-1:0] ni_rx_tdata;
+    logic                  ni_rx_tlast;
+    logic [   COORD_W-1:0] ni_rx_tid;
+    logic                  ni_rx_tuser;
+
+    // The class 0 space seen by the interface can be capped below the node's
+    // own. A lower figure only delays requests, so the node never overflows.
+    assign request_space = mesh_s_axis_space[n][CLASS_REQ] > tx_space_limit ?
+        tx_space_limit : mesh_s_axis_space[n][CLASS_REQ];
+
+    // While rx_inject is set the testbench drives the egress and the node's
+    // own egress is held, so no beat of the fabric is lost.
+    assign ni_rx_tvalid = rx_inject ? rx_tvalid : mesh_m_axis_tvalid[n];
+    assign ni_rx_tdata = rx_inject ? rx_tdata : mesh_m_axis_tdata[n];
+    assign ni_rx_tlast = rx_inject ? rx_tlast : mesh_m_axis_tlast[n];
+    assign ni_rx_tid = rx_inject ? rx_tid : mesh_m_axis_tid[n];
+    assign ni_rx_tuser = rx_inject ? rx_tuser : mesh_m_axis_tuser[n];
+    assign mesh_m_axis_tready[n] = rx_inject ? 1'b0 : ni_rx_tready;
+
+    // Responses made by the testbench may match no tag on purpose, so the
+    // interface's own matched-response checks are off while it drives.
+    always @(rx_inject) begin
+      if (rx_inject) begin
+        $assertoff(0, u_ni.u_rd_path.u_ret.a_rsp_matched, u_ni.u_wr_path.u_ret.a_rsp_matched);
+      end else begin
+        $asserton(0, u_ni.u_rd_path.u_ret.a_rsp_matched, u_ni.u_wr_path.u_ret.a_rsp_matched);
+      end
+    end
+
     sw_axi_ni #(
         .MX         (MX),
         .MY         (MY),
@@ -341,13 +384,13 @@ module sw_axi_mesh_tb
         .node_tx_tlast_o      (mesh_s_axis_tlast[n]),
         .node_tx_tdest_o      (mesh_s_axis_tdest[n]),
         .node_tx_tuser_o      (mesh_s_axis_tuser[n]),
-        .node_tx_space_i      (mesh_s_axis_space[n]),
-        .node_rx_tvalid_i     (mesh_m_axis_tvalid[n]),
-        .node_rx_tready_o     (mesh_m_axis_tready[n]),
-        .node_rx_tdata_i      (mesh_m_axis_tdata[n]),
-        .node_rx_tlast_i      (mesh_m_axis_tlast[n]),
-        .node_rx_tid_i        (mesh_m_axis_tid[n]),
-        .node_rx_tuser_i      (mesh_m_axis_tuser[n]),
+        .node_tx_space_i      ({mesh_s_axis_space[n][CLASS_RSP], request_space}),
+        .node_rx_tvalid_i     (ni_rx_tvalid),
+        .node_rx_tready_o     (ni_rx_tready),
+        .node_rx_tdata_i      (ni_rx_tdata),
+        .node_rx_tlast_i      (ni_rx_tlast),
+        .node_rx_tid_i        (ni_rx_tid),
+        .node_rx_tuser_i      (ni_rx_tuser),
         .node_rx_class_ready_o(mesh_m_axis_class_ready[n]),
         .psel_i               (ni_psel),
         .penable_i            (ni_penable),
@@ -361,6 +404,101 @@ module sw_axi_mesh_tb
         .pslverr_o            (ni_pslverr),
         .irq_o                (ni_irq)
     );
+
+    // ------------------------------------------------------------------------
+    // Injection rules
+    // ------------------------------------------------------------------------
+    // Packet length and destination come from the header beat, at the bit
+    // positions of the datasheet, not from the design's own header types.
+    localparam int unsigned HdrAddrLsb = 7;
+    localparam int unsigned HdrReqLenLsb = 55;
+    localparam int unsigned HdrRspLenLsb = 7;
+    localparam int unsigned HdrLenW = 3;
+    localparam int unsigned PacketW = 4;
+
+    logic                   tx_valid;
+    logic                   tx_ready;
+    logic                   tx_fire;
+    logic                   tx_start;
+    logic [FLIT_DATA_W-1:0] tx_data;
+    logic [            1:0] tx_kind;
+    logic                   tx_class;
+    logic [    PacketW-1:0] tx_length;
+    logic [    PacketW-1:0] tx_packet_length;
+    logic [    PacketW-1:0] tx_packet_taken;
+    logic                   tx_dest_in_mesh;
+    logic                   tx_open_q;
+    logic [    PacketW-1:0] tx_length_q;
+    logic [    PacketW-1:0] tx_taken_q;
+    logic [    COORD_W-1:0] tx_dest_q;
+    logic [            0:0] tx_user_q;
+
+    assign tx_valid = mesh_s_axis_tvalid[n];
+    assign tx_ready = mesh_s_axis_tready[n];
+    assign tx_fire  = tx_valid && tx_ready;
+    assign tx_start = tx_valid && !tx_open_q;
+    assign tx_data  = mesh_s_axis_tdata[n];
+    assign tx_kind  = tx_data[1:0];
+    assign tx_class = tx_kind[1];
+
+    always_comb begin
+      case (tx_kind)
+        2'd1:    tx_length = PacketW'(tx_data[HdrReqLenLsb+:HdrLenW]) + PacketW'(2);
+        2'd2:    tx_length = PacketW'(tx_data[HdrRspLenLsb+:HdrLenW]) + PacketW'(2);
+        default: tx_length = PacketW'(2);
+      endcase
+    end
+
+    assign tx_packet_length = tx_open_q ? tx_length_q : tx_length;
+    assign tx_packet_taken = tx_open_q ? tx_taken_q : '0;
+    assign tx_dest_in_mesh  = (mesh_s_axis_tdest[n][2:0] < MX) &&
+        (mesh_s_axis_tdest[n][5:3] < MY) && (mesh_s_axis_tdest[n][7:6] < MZ);
+
+    always_ff @(posedge clk_i or negedge tile_rst_n) begin
+      if (!tile_rst_n) begin
+        tx_open_q   <= 1'b0;
+        tx_length_q <= '0;
+        tx_taken_q  <= '0;
+        tx_dest_q   <= '0;
+        tx_user_q   <= '0;
+      end else begin
+        if (tx_start) begin
+          tx_open_q   <= 1'b1;
+          tx_length_q <= tx_length;
+          tx_dest_q   <= mesh_s_axis_tdest[n];
+          tx_user_q   <= mesh_s_axis_tuser[n];
+        end
+        if (tx_fire) begin
+          tx_taken_q <= tx_packet_taken + PacketW'(1);
+          if (mesh_s_axis_tlast[n]) begin
+            tx_open_q <= 1'b0;
+          end
+        end
+      end
+    end
+
+    `SW_ASSERT(a_tx_request_room, tx_start && !tx_class |-> request_space >= tx_length, clk_i,
+               tile_rst_n)
+    `SW_ASSERT(a_tx_response_space, tx_start && tx_class |-> mesh_s_axis_space[n][CLASS_RSP] != '0,
+               clk_i, tile_rst_n)
+    `SW_ASSERT(a_tx_user_class, tx_start |-> mesh_s_axis_tuser[n] == tx_class, clk_i, tile_rst_n)
+    `SW_ASSERT(
+        a_tx_request_dest,
+        tx_start && !tx_class |-> mesh_s_axis_tdest[n] == tx_data[HdrAddrLsb+NODE_LSB+:COORD_W],
+        clk_i, tile_rst_n)
+    `SW_ASSERT(a_tx_response_dest, tx_start && tx_class |-> tx_dest_in_mesh, clk_i, tile_rst_n)
+    `SW_ASSERT(a_tx_no_gap, tx_open_q |-> tx_valid, clk_i, tile_rst_n)
+    `SW_ASSERT(a_tx_steady_route,
+               tx_open_q |-> mesh_s_axis_tdest[n] == tx_dest_q && mesh_s_axis_tuser[n] == tx_user_q,
+               clk_i, tile_rst_n)
+    `SW_ASSERT(
+        a_tx_last_beat,
+        tx_fire |-> mesh_s_axis_tlast[n] == (tx_packet_taken + PacketW'(1) == tx_packet_length),
+        clk_i, tile_rst_n)
+    `SW_ASSERT_HANDSHAKE(
+        a_tx_hold, tx_valid, tx_ready, {
+        mesh_s_axis_tdata[n], mesh_s_axis_tlast[n], mesh_s_axis_tdest[n], mesh_s_axis_tuser[n]},
+        clk_i, tile_rst_n)
   end
 
   // --------------------------------------------------------------------------

@@ -46,6 +46,14 @@ class Registers:
         if self.first is None:
             self.first = (txn.addr, txn.id, kind, int(txn.direction == WRITE))
 
+    def unmatched(self, tag: int, source: int, write: int) -> None:
+        """A dropped response packet: the capture holds the tag as its ID and
+        the source node as its address."""
+        self.counts[KIND_UNMATCHED] = min(COUNT_MAX, self.counts[KIND_UNMATCHED] + 1)
+        self.status |= 1 << BIT_UNMATCHED
+        if self.first is None:
+            self.first = (source, tag, KIND_UNMATCHED, write)
+
     def write(self, address: int, value: int, strobe: int = 0xF) -> bool:
         """Applies an APB write; returns the expected PSLVERR. Writes to
         unmapped or read-only registers and writes with a strobe bit low have
