@@ -46,6 +46,16 @@ cocotbext-apb master. One test (``master_ram``) puts the stock cocotbext-axi
    APB master      ``ni``        Register reads and writes
    ==============  ============  ================================================
 
+The testbench can cap the class 0 space that each tile's interface sees
+(``tx_space_limit``) and can take over a tile's node egress (``rx_inject``
+with the ``rx_*`` signals), holding the node's own egress meanwhile. While it
+drives the egress, the interface's matched-response assertions
+(``a_rsp_matched`` of the read and write return) are switched off. Concurrent
+assertions in every tile check the injection rules of datasheet section 8.1
+in every mesh test: space before a start, no gap, TDEST and TUSER equal on
+every beat and matching the header, TLAST on the beat the header gives, and
+beats held while not accepted.
+
 1.2 Tile memory
 ---------------
 
@@ -231,6 +241,31 @@ Every test below runs with the checks of section 2. The regression runs each on
    master_ram             Stock cocotbext-axi ``AxiMaster`` and ``AxiRam`` on every
                           tile, concurrent writes and read-back on two IDs per tile,
                           compared with the data written
+   hazard_hold            Same-ID device reads, same-page reads and writes, and a
+                          write after a device write to the same node, with R or B
+                          held. The waiting transaction leaves after the last
+                          response packet of the earlier one has arrived and before
+                          that response leaves on R or B. Later transactions of its
+                          channel leave after it, no later AR is taken during a
+                          read's wait, and the other channel, other nodes, pages
+                          and IDs keep moving (sections 6.3 and 11)
+   hazard_aw_hold         Same-page writes and a write after a device write, each
+                          followed by three later writes: no AW is taken while a
+                          write waits (section 6.3). Known issue (section 7)
+   class0_turn            Read and write requests queued behind zero class 0 space
+                          out of reset, after a read, and after a fabric reset: the
+                          starts alternate from the requester with the turn, and a
+                          six-beat write held against four beats of space is passed
+                          by exactly the one read with the turn (section 8.1)
+   error_collisions       Read and write error reports swept across each other over
+                          nine offsets, and a clear swept across a report over
+                          seven, then 48 overlapping error transactions of both
+                          paths, every one counted (sections 9.3 and 9.4)
+   unmatched_response     The testbench offers response packets in place of the
+                          node: a free read tag, a free write tag, a request kind,
+                          a wrong length and no data beat. Each is dropped, counted
+                          and captured, and the genuine responses complete
+                          (sections 6.6 and 9.4)
    zero_load              Section 5.2
    read_throughput        Section 5.1, on 4x4x4 only
    write_throughput       Section 5.1, on 4x4x4 only
@@ -238,8 +273,9 @@ Every test below runs with the checks of section 2. The regression runs each on
 
 An unmatched response packet (a tag not outstanding, or a kind or length that
 does not match it) cannot be caused from the AXI5 ports, because every
-response packet answers a request of the interface. The tests only check that
-CNT_UNMATCHED and its status bit stay zero. On the manager port the interface
+response packet answers a request of the interface, so unmatched_response
+makes such packets by taking over the node egress. The other tests check
+that CNT_UNMATCHED and its status bit stay zero. On the manager port the interface
 offers every transfer first, so the first-cycle test covers its subordinate
 port and APB.
 
@@ -263,6 +299,62 @@ The findings of the design review of the interface are covered as follows.
    A6       Not a test of this plan: synthesis and layout of the block with
             the register-file macros (make synth and make pnr)
    =======  ===============================================================
+
+4.4 Unit testbenches from the datasheet
+---------------------------------------
+
+The read path, the write path and the completer have unit testbenches in
+``dv/unit`` written by their designers, which their unit datasheets describe.
+Two more were written from the datasheets alone, without the RTL bodies and
+without those testbenches.
+
+The completer's second testbench (``sw_axi_cpl_ind_tb``, cocotb module
+``sw_axi_cpl_ind_test``) has a model that predicts class 0 ready, the tracker
+count, AWAKEUP, the address and W valids and the response output in every
+cycle from the events of the cycle before, and compares every AR, AW, W and
+response beat field by field. Its node egress picks only as the node's
+interface specification allows (section 6.6, egress class ready), and in one
+mode on the ready of the cycle before. Its memory answers with random latency,
+interleaved R beats, any completion order and random SLVERR and DECERR per
+beat. It runs with CPL_ENTRIES of 16 and 4 (``make -C dv/unit test
+UNIT=cplind``).
+
+.. table:: Completer tests from the datasheet
+
+   ==============================  ==========================================================
+   Test                            Stimulus and purpose
+   ==============================  ==========================================================
+   test_cplind_zero_load           Completer legs of datasheet section 10, from the observed
+                                   cycles
+   test_cplind_bursts_and_sizes    Reads of 1 to 7 and writes of 1 to 5 beats at sizes 0 to
+                                   5, FIXED, INCR and WRAP, aligned and unaligned, random
+                                   strobes
+   test_cplind_fixed_write         Five-beat FIXED writes at three sizes, then a read of the
+                                   address
+   test_cplind_w_before_aw         W taken while AW is held, and AW taken while W is held
+   test_cplind_tracker_full        Every entry in flight behind a stalled memory, W held at
+                                   the staging limit, injection held until every entry
+                                   completes
+   test_cplind_errors              SLVERR and DECERR on 40 % of R beats and B
+   test_cplind_random              720 packets in six phases of back-pressure, latency,
+                                   interleaving and early pick
+   test_cplind_reset_mid_traffic   Four resets in mid-traffic with request beats in reset,
+                                   each followed by a pick in the first cycle after it
+   ==============================  ==========================================================
+
+The register block's testbench (``sw_axi_regs_tb``, cocotb module
+``sw_axi_regs_test``) accesses the registers through the cocotbext-apb master,
+or through a driver of its own where a case needs exact cycles, and drives the
+four error report inputs and the in-use counts directly. A monitor steps a
+model of datasheet section 9 in every cycle, which predicts PRDATA and PSLVERR
+of every access and irq_o and PREADY in every cycle. The cases cover the reset
+values and access types, every unmapped word, each counter from each source
+with saturation at 65,535, up to four reports in one cycle, the first error
+capture and its re-arming, a write-one-to-clear meeting a report in its access
+cycle, the in-use registers, resets in mid-transfer with accesses in the first
+cycle after them, and a random mix (``make -C dv/unit test UNIT=axiregs``).
+Access phases without a setup phase run apart as ``axi_regs_lone``, which is a
+known issue (section 7).
 
 5. Targets
 ==========
@@ -316,9 +408,16 @@ named in the tool folder.
    Make target                                Result                       Target
    =========================================  ===========================  ==========
    ``make -j2 -C dv/axi test``                51 model and port cases,     all pass
-                                              26 mesh runs, all passed,
-                                              9 minutes on a shared
-                                              8-core machine
+                                              31 mesh runs, 30 passed and
+                                              1 known issue
+                                              (hazard_aw_hold), 9 minutes
+                                              on a shared 8-core machine
+   ``make -C dv/unit test UNIT=cplind``       16 cases passed on the       all pass
+                                              simulator and on Verilator
+   ``make -C dv/unit test UNIT=axiregs``      12 cases of axi_regs         all pass
+                                              passed, axi_regs_lone fails
+                                              on the APB assumption
+                                              (known issue)
    ``make -C dv/axi perf``, read_throughput   0.833 beats per cycle at R   0.75
                                               (0.875 without the first
                                               and last 32 beats)
@@ -336,17 +435,35 @@ named in the tool folder.
 7. Known issues
 ===============
 
-No test of this plan fails at present, so the known-issues lists of the
-makefile are empty. The weaknesses below are known.
+Two runs fail and stay in as known issues of their makefiles.
+
+* hazard_aw_hold (``dv/axi``): after a write that waits on a same-ID hazard,
+  the AW input register takes one more AW, of any ID, before AWREADY falls.
+  Datasheet section 6.3 says the wait holds the AW handshake. Order at the
+  memories is kept, because the AW taken waits behind the waiting one, and AR
+  shows no such handshake. The RTL or the datasheet must change.
+* axi_regs_lone (``dv/unit``): an APB access phase without a setup phase is
+  ignored by the register block, as datasheet section 9.1 says, but the
+  block's APB assumption (``m_apb_enable_after_setup``) reports it as a
+  failure in simulation, as the node's register block does. The datasheet or
+  the assumption must change.
+
+The weaknesses below are known.
 
 * Only one seed of each test runs in the regression. A few more seeds of the
   random, back-pressure, hotspot and reset tests were run by hand and passed.
-* Order at the subordinate port is checked per ID, and interleaving of R is
-  refused, but that a waiting transaction holds back the later ones of its
-  channel (datasheet section 6.3) is not checked, nor the class 0 turn of
-  section 8.1.
-* The write-one-to-clear meeting an error report in the same cycle, and error
-  reports of both paths in one cycle, are not provoked.
+* The class 0 turn is checked on one tile, and only while both requesters
+  surely hold a packet, because holding a packet is not visible at the ports.
+* The cycle of an error report in error_collisions is inferred from
+  ``irq_o``, with latencies measured in the same run.
+* The end of a hazard wait is checked as an order, not as a cycle count,
+  because the datasheet gives none. Measured: 4 cycles for reads and 5 for
+  writes from the last response beat to the waiting request's first beat.
+* unmatched_response depends on the instance names of the interface's
+  matched-response assertions. It covers request kind 0 on class 1 only, and
+  no write response carrying a read tag.
+* A response's TDEST is checked only to lie inside the mesh, not against the
+  source of its request.
 * The coverage of the RTL by these tests has not been measured, and the
   Verilator path of the makefile has not been run.
 * The throughput targets are measured at one seed and one pair of tiles.
