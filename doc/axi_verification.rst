@@ -251,7 +251,7 @@ Every test below runs with the checks of section 2. The regression runs each on
                           and IDs keep moving (sections 6.3 and 11)
    hazard_aw_hold         Same-page writes and a write after a device write, each
                           followed by three later writes: no AW is taken while a
-                          write waits (section 6.3). Known issue (section 7)
+                          write waits (section 6.3)
    class0_turn            Read and write requests queued behind zero class 0 space
                           out of reset, after a read, and after a fabric reset: the
                           starts alternate from the requester with the turn, and a
@@ -435,13 +435,8 @@ named in the tool folder.
 7. Known issues
 ===============
 
-Two runs fail and stay in as known issues of their makefiles.
+The runs below fail and stay in as known issues of their makefiles.
 
-* hazard_aw_hold (``dv/axi``): after a write that waits on a same-ID hazard,
-  the AW input register takes one more AW, of any ID, before AWREADY falls.
-  Datasheet section 6.3 says the wait holds the AW handshake. Order at the
-  memories is kept, because the AW taken waits behind the waiting one, and AR
-  shows no such handshake. The RTL or the datasheet must change.
 * axi_regs_lone (``dv/unit``): an APB access phase without a setup phase is
   ignored by the register block, as datasheet section 9.1 says, but the
   block's APB assumption (``m_apb_enable_after_setup``) reports it as a

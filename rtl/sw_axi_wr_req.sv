@@ -132,6 +132,7 @@ module sw_axi_wr_req
   aw_t  aw;
   logic aw_valid;
   logic aw_take;
+  logic aw_hold;
 
   assign aw_in = '{
           id: s_axi_awid_i,
@@ -147,11 +148,14 @@ module sw_axi_wr_req
           idunq: s_axi_awidunq_i
       };
 
+  // AWREADY is also held low while the write at the output waits on a
+  // hazard, so that no later AW is accepted during the wait
   sw_axi_wr_skid #(
       .WIDTH($bits(aw_t))
   ) u_aw_skid (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
+      .hold_i (aw_hold),
       .valid_i(s_axi_awvalid_i),
       .ready_o(s_axi_awready_o),
       .data_i (aw_in),
@@ -202,7 +206,8 @@ module sw_axi_wr_req
     end
   end
 
-  assign hazard = |hazard_vec;
+  assign hazard  = |hazard_vec;
+  assign aw_hold = aw_valid && !aw_local && hazard;
 
   // --------------------------------------------------------------------------
   // Part cutter
@@ -344,5 +349,7 @@ module sw_axi_wr_req
       a_part_beats,
       cur_valid_q && !cur_local_q |-> (cur_len_q < AXI_LEN_W'(WR_PART_BEATS)) && (LEFT_W'(cur_len_q) < cur_left_q))
   `SW_ASSERT(a_hazard_holds_aw, aw_valid && !aw_local && hazard |-> !aw_take)
+  `SW_ASSERT(a_hazard_holds_awready,
+             aw_valid && !aw_local && hazard |-> !(s_axi_awvalid_i && s_axi_awready_o))
 
 endmodule

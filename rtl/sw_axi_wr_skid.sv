@@ -1,5 +1,5 @@
 // ============================================================================
-// sw_axi_wr_skid.sv : two-entry skid buffer with registered ready
+// sw_axi_wr_skid.sv : two-entry skid buffer with a ready hold
 // ============================================================================
 
 `include "sw_assert.svh"
@@ -9,6 +9,7 @@ module sw_axi_wr_skid #(
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
+    input  logic             hold_i,
     input  logic             valid_i,
     output logic             ready_o,
     input  logic [WIDTH-1:0] data_i,
@@ -25,8 +26,9 @@ module sw_axi_wr_skid #(
   logic             pop;
   logic             out_load;
 
-  // Ready depends on the spill register only, and is low in reset
-  assign ready_o  = rst_ni && !spill_valid_q;
+  // Ready depends on the spill register and the hold, and is low in reset.
+  // The hold must come from registers, so that no input reaches ready_o.
+  assign ready_o  = rst_ni && !spill_valid_q && !hold_i;
   assign push     = valid_i && ready_o;
   assign pop      = out_valid_q && ready_i;
   assign out_load = pop || !out_valid_q;

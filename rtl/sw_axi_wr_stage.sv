@@ -79,6 +79,7 @@ module sw_axi_wr_stage
   ) u_w_skid (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
+      .hold_i (1'b0),
       .valid_i(s_axi_wvalid_i),
       .ready_o(s_axi_wready_o),
       .data_i ({s_axi_wdata_i, s_axi_wstrb_i, s_axi_wtrace_i}),

@@ -24,15 +24,16 @@ them.
                         check, record allocation, part cutter
    sw_axi_wr_stage      W skid buffer, staging buffer, request packet output
    sw_axi_wr_ret        Records, tag pool, response capture, B selection and output
-   sw_axi_wr_skid       Two-entry skid buffer with a registered ready (AW and W)
+   sw_axi_wr_skid       Two-entry skid buffer with a ready hold (AW and W)
    sw_axi_order_chain   Per-ID order of the records (one instance)
    sw_ram_2p            Beat storage of the staging buffer
    ===================  ==============================================================
 
-Every output of the unit comes from a register. AWREADY and WREADY are the
-inverted spill register of their skid buffer, gated by ``rst_ni``, so no
-transfer is accepted in reset and one can be accepted in the first cycle
-after it.
+Every output of the unit except AWREADY comes from a register. WREADY is the
+inverted spill register of its skid buffer, and AWREADY is the inverted spill
+register of the AW skid buffer, also held low during a hazard wait (section
+2.1). Both are gated by ``rst_ni``, so no transfer is accepted in reset and one can
+be accepted in the first cycle after it.
 
 2. Pipeline
 ===========
@@ -40,14 +41,21 @@ after it.
 2.1 AW path
 -----------
 
-An accepted AW is held in the AW skid buffer. The decode stage reads the
-buffer's output and takes the write in the cycle in which all of the
-following hold: the cutter is idle or finishes its current write in that
-cycle, a record is free, and the write is locally answered or has no hazard
-(section 5.2). Taking the write allocates the lowest free record, enters it
-into the order chain and loads the cutter with the first part. A write that
-waits stays at the output of the AW skid buffer, so AWREADY falls after one
-more AW.
+An accepted AW is held in the AW skid buffer, which has an output entry and a
+spill entry. The decode stage reads the output entry
+and takes the write in the cycle in which all of the following hold: the
+cutter is idle or finishes its current write in that cycle, a record is free,
+and the write is locally answered or has no hazard (section 5.2). Taking the
+write allocates the lowest free record, enters it into the order chain and
+loads the cutter with the first part.
+
+A write that waits for the cutter or a record stays in the output entry, and
+one more AW can be accepted into the spill entry. While the write in the
+output entry waits on a hazard, AWREADY is held low, so no AW is accepted
+during the wait, as the interface datasheet requires (section 6.3, hazards).
+AWREADY rises in the cycle in which the wait ends. The hold is decoded from
+the output entry and the record table through the hazard compare, and no
+AXI input reaches AWREADY.
 
 The checks are made on the decoded write in the order below.
 
@@ -275,6 +283,8 @@ buffers and the RAM wrapper.
    a_rsp_matched              No response is dropped
    a_rsp_node                 A matched response comes from the node of its part
    a_hazard_holds_aw          A write with a hazard is not taken
+   a_hazard_holds_awready     No AW handshake while the write in the output entry waits on a
+                              hazard
    a_counts                   Pool counts equal the records and tags in use
    a_issue_live_record,       Sending, answering and dropping touch a valid record of the
    a_answer_live_record,      right kind, and a response never meets a pending count of zero

@@ -88,8 +88,7 @@ REGRESSION := \
 
 # Runs that fail against the datasheet and stay in as known issues, each with
 # a line in the known issues of the test plan
-# hazard_aw_hold: an AW is taken while a write waits on a same-ID hazard
-KNOWN_ISSUES ?= hazard_aw_hold_2x2x2_28_default
+KNOWN_ISSUES ?=
 
 # Targets on 4x4x4 (make perf)
 PERF_RUNS := \
