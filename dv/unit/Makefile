@@ -97,12 +97,28 @@ FILTER_axi_rd_small     := test_rd_(latency|cut|out_of_order|long_bursts|errors|
 FILTER_axi_rd_unmatched := test_rd_unmatched$$
 DEFINES_axi_rd_unmatched := SW_AXI_ALLOW_UNMATCHED
 
+# Second read path testbench, written from the datasheet. Its dropped-response
+# case runs alone with the unmatched-response assertion off.
+RUNS_axirdind := \
+  axirdind_default:axirdind:sw_axi_rd_ind_tb:test_rdind:MX=4+MY=3+MZ=2+NODE_LSB=40+RD_RECORDS=16+RD_TAGS=32 \
+  axirdind_small:axirdind:sw_axi_rd_ind_tb:test_rdind:MX=3+MY=4+MZ=3+NODE_LSB=16+RD_RECORDS=2+RD_TAGS=2 \
+  axirdind_unmatched:axirdind:sw_axi_rd_ind_tb:test_rdunm:MX=4+MY=3+MZ=2+NODE_LSB=40+RD_RECORDS=16+RD_TAGS=32
+
+DEFINES_axirdind_unmatched := SW_AXI_ALLOW_UNMATCHED
+
 RUNS_axiwr := \
   axi_wr_default:axiwr:sw_axi_wr_tb:test_wr: \
   axi_wr_small:axiwr:sw_axi_wr_tb:test_wr:WR_RECORDS=2+WR_TAGS=2 \
   axi_wr_mid:axiwr:sw_axi_wr_tb:test_wr:WR_RECORDS=4+WR_TAGS=8+MX=3+MY=2+MZ=1+NODE_LSB=24 \
   axi_wr_drop:axiwr:sw_axi_wr_tb:test_wrdrop:UNMATCHED_TEST=1 \
   axi_wr_perf:axiwr:sw_axi_wr_tb:test_wrperf:
+
+# Second write path testbench, written from the datasheet. Its dropped-response
+# case runs alone with the unit's assertions off.
+RUNS_axiwrind := \
+  axiwrind_default:axiwrind:sw_axi_wr_ind_tb:test_wrind:MX=5+MY=3+MZ=2+WR_RECORDS=16+WR_TAGS=32 \
+  axiwrind_min:axiwrind:sw_axi_wr_ind_tb:test_wrind:MX=3+MY=2+MZ=1+NODE_LSB=12+WR_RECORDS=2+WR_TAGS=2 \
+  axiwrind_drop:axiwrind:sw_axi_wr_ind_tb:test_wrindrop:MX=4+MY=4+MZ=2+WR_RECORDS=4+WR_TAGS=4+ALLOW_UNMATCHED=1
 
 RUNS_cpl := \
   cpl_e16:cpl:sw_axi_cpl_tb:test_cpl:CPL_ENTRIES=16 \
@@ -136,6 +152,10 @@ FILES_axiwr     := $(AXI_WR_FILES)
 FILES_cpl       := $(AXI_CPL_FILES)
 MODULE_cplind   := sw_axi_cpl_ind_test
 FILES_cplind    := $(AXI_CPL_FILES)
+MODULE_axirdind := sw_axi_rd_ind_test
+FILES_axirdind  := $(AXI_RD_FILES)
+MODULE_axiwrind := sw_axi_wr_ind_test
+FILES_axiwrind  := $(AXI_WR_FILES)
 MODULE_axiregs  := sw_axi_regs_test
 FILES_axiregs   := $(AXI_REGS_FILES)
 
@@ -146,7 +166,20 @@ FILES_axiregs   := $(AXI_REGS_FILES)
 # the register block's APB assumption reports as a failure.
 KNOWN_ISSUES ?= axi_regs_lone
 
-UNITS     := $(if $(strip $(UNIT)),$(UNIT),route alloc sideband axird axiwr cpl cplind axiregs)
+# Second write path testbench. With every record in use AWREADY stays high for
+# two more writes, where the AXI5 NI datasheet (sections 6.1 and 11) takes none.
+# The same-ID hazard wait ends on the response head before its last beat has
+# arrived (section 6.3). When W starts in the cycle of its AW, WREADY falls for
+# one cycle at zero load (section 10).
+KNOWN_ISSUES += \
+  axiwrind_default/test_wrind_record_limit \
+  axiwrind_min/test_wrind_record_limit \
+  axiwrind_default/test_wrind_hazard_late_tail \
+  axiwrind_min/test_wrind_hazard_late_tail \
+  axiwrind_default/test_wrind_zero_load_w_with_aw \
+  axiwrind_min/test_wrind_zero_load_w_with_aw
+
+UNITS     := $(if $(strip $(UNIT)),$(UNIT),route alloc sideband axird axirdind axiwr axiwrind cpl cplind axiregs)
 fields     = $(subst :, ,$(1))
 RUNS      := $(foreach u,$(UNITS),$(RUNS_$(u)))
 RUNS      := $(if $(strip $(ONLY)),$(foreach r,$(RUNS),$(if $(filter $(ONLY),$(word 1,$(call fields,$(r)))),$(r))),$(RUNS))
