@@ -305,8 +305,81 @@ The findings of the design review of the interface are covered as follows.
 
 The read path, the write path and the completer have unit testbenches in
 ``dv/unit`` written by their designers, which their unit datasheets describe.
-Two more were written from the datasheets alone, without the RTL bodies and
-without those testbenches.
+Each of the three has a second testbench, and the register block has one,
+written from the datasheets alone, without the RTL bodies and without the
+designers' testbenches.
+
+The read path's second testbench (``sw_axi_rd_ind_tb``, cocotb module
+``sw_axi_rd_ind_test``) cuts each accepted AR as section 5.1 states and
+compares every request packet field by field with section 5.3, in acceptance
+order. A fabric stand-in answers each request with a response packet after a
+random delay, in any order across tags, with gaps inside packets and a random
+response per beat. The model checks every R beat, the order per ID, the
+absence of interleaving, the hazard wait, the error reports and the in-use
+counts within one cycle. It runs at the default pools and at two records and
+two tags on other mesh sizes and node field positions, and its dropped-response
+case runs apart with the unmatched-response assertion off (``make -C dv/unit
+test UNIT=axirdind``).
+
+.. table:: Read path tests from the datasheet
+
+   ======================  ===============================================================
+   Test                    Stimulus and purpose
+   ======================  ===============================================================
+   test_rdind_zero_load    Read request and read return legs of section 10
+   test_rdind_bursts       WRAP of 8 and 16 beats at every start beat, FIXED and INCR
+                           around the part size, sizes 0 to 5, unaligned, back-pressure
+   test_rdind_long_bursts  256-beat INCR reads with more parts than tags
+   test_rdind_id_order     Same-ID streams to four nodes, reordered by the fabric
+   test_rdind_hazard       Device and same-page pairs held to the earlier read's last
+                           response beat, later ARs held too, conflicting ARs back to back
+   test_rdind_errors       DECERR on each coordinate, SLVERR on long non-modifiable reads,
+                           mixed into same-ID streams, no injection
+   test_rdind_pools        Responses held until every record, then every tag, is in use
+   test_rdind_random       Mixed reads on six IDs and three pages with random timing
+   test_rdind_reset        Five resets in mid-traffic and an AR in the first cycle after
+   test_rdind_model_cases  The read counterexamples of datasheet section 13
+   test_rdunm_drop         Free tag, request kind, wrong length, no data beat and a second
+                           header, each dropped and reported
+   ======================  ===============================================================
+
+The write path's second testbench (``sw_axi_wr_ind_tb``, cocotb module
+``sw_axi_wr_ind_test``) drives W before, with and after AW, starts a request
+packet only when the class 0 space covers it, answers each part after a
+random delay and in any order, and stalls B at random. Its model cuts each
+write into parts and checks every header field, strobe, data beat and
+destination, the tag use, the hazard and FIXED waits, B order and worst
+response, the error reports and the in-use counts. It runs with the default
+pools, with two records and two tags, and in a dropped-response run with the
+unit's assertions off (``make -C dv/unit test UNIT=axiwrind``).
+
+.. table:: Write path tests from the datasheet
+
+   ===============================  ========================================================
+   Test                             Stimulus and purpose
+   ===============================  ========================================================
+   test_wrind_zero_load             Write request and write return legs of section 10
+   test_wrind_zero_load_w_with_aw   W starting in the cycle of its AW (section 10)
+   test_wrind_bursts                INCR, WRAP at every start beat, FIXED, narrow and
+                                    unaligned, random strobes
+   test_wrind_long                  4 KB and 256-beat writes, a 256-beat SLVERR
+   test_wrind_fixed                 FIXED writes of 6 to 16 beats, one part at a time
+   test_wrind_w_before_aw           AW 10 to 30 cycles behind W
+   test_wrind_staging               Injection stalled, then slow, with 16-beat writes
+   test_wrind_hazard                Which writes wait and which do not (section 6.3)
+   test_wrind_hazard_late_tail      Hazard pairs whose response tail trails its header
+   test_wrind_hazard_back_to_back   Conflicting AWs 0 to 4 cycles apart
+   test_wrind_chain                 Same-ID AW swept around the B of the one before
+   test_wrind_same_id_nodes         30 writes of one ID to four nodes with errors
+   test_wrind_errors                DECERR, SLVERR and both, mixed with sent writes
+   test_wrind_record_limit          Every record in use, then two more AWs (sections 6.1
+                                    and 11)
+   test_wrind_wlast_ignored         Random WLAST, beats counted against AWLEN
+   test_wrind_random                480 writes in six phases of stalls, errors and gaps
+   test_wrind_reset                 Six resets in mid-traffic, AW and W in the first
+                                    cycle after
+   test_wrindrop_unmatched          Free tag, read kind, wrong length, tag beyond the pool
+   ===============================  ========================================================
 
 The completer's second testbench (``sw_axi_cpl_ind_tb``, cocotb module
 ``sw_axi_cpl_ind_test``) has a model that predicts class 0 ready, the tracker
