@@ -3,7 +3,7 @@
 # ============================================================================
 
 # The including makefile sets ROOT, FLOW_HOME, NUM_CORES, PNR_SDC,
-# PNR_SYNTH_LIBS, PNR_CHECK_LIBS and PNR_DONT_USE.
+# PNR_SYNTH_LIBS, PNR_CHECK_LIBS, PNR_MACRO_LIBS and PNR_DONT_USE.
 
 # A missing layout tool is passed on by name, so the flow stops at its check
 # of OPENROAD_EXE instead of falling back to another binary.
@@ -38,9 +38,13 @@ endef
 # ----------------------------------------------------------------------------
 # The checker refuses inputs in its working folder, so they are copied one
 # folder below it. Exit 0 alone is a proof; the result file records the code.
+# Macros of PNR_MACRO_LIBS stay cells of the reference. The checker compares
+# them at their pins in both designs, and the box file records how many it
+# compared, for the summary to match against the layout.
 define pnr_equiv
 rm -rf $(2) && mkdir -p $(2)/in
-cd $(5) && gatesyn ref --top $(1) -o $(2)/in/ref.v --findings $(2)/in/ref.found \
+cd $(5) && gatesyn ref --top $(1) $(foreach lib,$(PNR_MACRO_LIBS),--lib $(lib)) \
+  -o $(2)/in/ref.v --findings $(2)/in/ref.found \
   $(6) > $(2)/ref.log 2>&1 || { tail -20 $(2)/ref.log; exit 1; }
 cp $(3) $(2)/in/net.v
 cp -r $(4) $(2)/in/stages
@@ -63,6 +67,8 @@ cp -r $(4) $(2)/in/stages
 cd $(2) && { eqcheck --config job.yaml > run.log 2>&1; echo $$? > exit_code; }
 if [ "$$(cat $(2)/exit_code)" = 0 ]; then echo proved > $(2)/result.txt; \
   else echo "not proved (exit $$(cat $(2)/exit_code))" > $(2)/result.txt; fi
+{ grep -o 'boxes, compared at their pins alone: [0-9]*' $(2)/run.log \
+  | grep -o '[0-9]*$$' || echo 0; } | tail -1 > $(2)/boxes.txt
 endef
 
 pnr_comma    := ,
