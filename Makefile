@@ -18,7 +18,7 @@ PARAMS_nonminimal_off := -GNONMINIMAL_EN=0
 include tools/flow.mk
 include syn/asap7.mk
 
-.PHONY: all ci lint elab test perf coverage formal synth synth-axi pnr gls model mutants mutants-ci clean help
+.PHONY: all ci lint elab test perf coverage formal synth synth-axi pnr pnr-axi gls model mutants mutants-ci clean help
 
 all: lint test elab
 
@@ -31,7 +31,8 @@ help:
 	@echo "make formal   SymbiYosys proofs of the units at small sizes"
 	@echo "make synth    synthesis and timing of the full-size node"
 	@echo "make synth-axi synthesis and timing of the AXI5 network interface"
-	@echo "make pnr      layout unit by unit, layout summary and netlist equivalence"
+	@echo "make pnr      layout unit by unit of the node and the AXI5 NI, summary and equivalence"
+	@echo "make pnr-axi  the same for the AXI5 network interface alone"
 	@echo "make gls      gate-level test and reset from X of the synthesized node"
 	@echo "make model    Murphi models of the drain barrier and the AXI5 NI ordering"
 	@echo "make mutants  planted-fault runs of the units whose tests pass"
@@ -163,6 +164,9 @@ synth-axi:
 # ----------------------------------------------------------------------------
 pnr:
 	$(MAKE) -C syn/pnr
+
+pnr-axi:
+	$(MAKE) -C syn/pnr axi
 
 gls:
 	$(MAKE) -C dv/gls

@@ -57,11 +57,13 @@ def unit_figures(build, unit):
         "drc": max(drc_count(reports / "5_route_drc.rpt"),
                    metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")),
     }
+    # A slack printed as -0.0 is negative by less than the printed digit
     for corner in CORNERS:
         for check in CHECKS:
             pattern = rf"^slack {check}\s+{corner}\s+([-\d.]+|INF|-INF)$"
             value = field(text, pattern, unit_report)
             figures[f"{check}_{corner}"] = float(value.replace("INF", "inf"))
+            figures[f"{check}_{corner}_negative"] = value.startswith("-")
 
     # The per-corner figures must agree with the flow's own worst slack
     final_metrics = logs / "6_report.json"
@@ -72,8 +74,22 @@ def unit_figures(build, unit):
             raise ReportError(f"{check} slack {per_corner:.1f} per corner, "
                               f"{worst:.1f} in {final_metrics}")
 
+    figures["die"] = float(metric(final_metrics, "finish__design__die__area"))
+    figures["macros"] = int(metric(final_metrics, "finish__design__instance__count__macros"))
+
     equivalence = flow / "equivalence.txt"
     figures["equivalence"] = read_file(equivalence).strip()
+
+    # Macros are black boxes in the equivalence check. A proof counts only if
+    # it compared the pins of every macro that the layout holds.
+    boxes = flow / "equivalence_boxes.txt"
+    if figures["macros"] > 0 or boxes.is_file():
+        text = read_file(boxes).strip()
+        if not text.isdigit():
+            raise ReportError(f"no box count in {boxes}")
+        figures["boxes"] = int(text)
+    else:
+        figures["boxes"] = 0
     return figures
 
 
@@ -86,10 +102,13 @@ def failures(unit, figures):
     for corner in CORNERS:
         for check in CHECKS:
             slack = figures[f"{check}_{corner}"]
-            if slack < 0:
+            if figures[f"{check}_{corner}_negative"]:
                 found.append(f"{unit}: {check} slack {slack:.1f} ps at {corner}")
     if figures["equivalence"] != "proved":
         found.append(f"{unit}: equivalence {figures['equivalence']}")
+    elif figures["boxes"] != figures["macros"]:
+        found.append(f"{unit}: equivalence compared {figures['boxes']} of "
+                     f"{figures['macros']} macros")
     return found
 
 
@@ -99,8 +118,8 @@ def main():
     build = Path(sys.argv[1])
     units = sys.argv[2:]
 
-    header = ("Unit", "Cells", "Area um2", "Util %", "Setup WC", "Hold WC",
-              "Setup BC", "Hold BC", "DRC", "Routed", "Equivalence")
+    header = ("Unit", "Cells", "Macros", "Area um2", "Die um2", "Util %", "Setup WC",
+              "Hold WC", "Setup BC", "Hold BC", "DRC", "Routed", "Equivalence")
     rows = []
     problems = []
     for unit in units:
@@ -109,7 +128,8 @@ def main():
         except ReportError as error:
             problems.append(f"{unit}: {error}")
             continue
-        rows.append((unit, str(figures["cells"]), f"{figures['area']:.1f}",
+        rows.append((unit, str(figures["cells"]), str(figures["macros"]),
+                     f"{figures['area']:.1f}", f"{figures['die']:.1f}",
                      f"{figures['utilization']:.1f}",
                      f"{figures['setup_WC']:.1f}", f"{figures['hold_WC']:.1f}",
                      f"{figures['setup_BC']:.1f}", f"{figures['hold_BC']:.1f}",
@@ -120,7 +140,8 @@ def main():
     widths = [max(len(row[i]) for row in [header] + rows) for i in range(len(header))]
     for row in [header] + rows:
         print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
-    print("Slack in ps; cells and area exclude tap and filler cells.")
+    print("Slack in ps; cells and area exclude tap and filler cells, and area "
+          "includes macros.")
 
     if problems:
         print()
