@@ -70,6 +70,7 @@ module sw_axi_wr_path
   logic                                           rec_free_any;
   logic            [     REC_W-1:0]               rec_free_index;
   logic            [WR_RECORDS-1:0]               rec_busy;
+  logic            [           4:0]               records_used;
   logic            [WR_RECORDS-1:0]               rec_modifiable;
   logic            [WR_RECORDS-1:0][AXI_ID_W-1:0] rec_id;
   sw_coord_t       [WR_RECORDS-1:0]               rec_node;
@@ -134,6 +135,7 @@ module sw_axi_wr_path
       .rec_free_any_i    (rec_free_any),
       .rec_free_index_i  (rec_free_index),
       .rec_busy_i        (rec_busy),
+      .rec_used_i        (records_used),
       .rec_modifiable_i  (rec_modifiable),
       .rec_id_i          (rec_id),
       .rec_node_i        (rec_node),
@@ -243,9 +245,11 @@ module sw_axi_wr_path
       .done_valid_o      (done_valid),
       .done_record_o     (done_record),
       .err_rsp_o         (err_rsp_o),
-      .records_used_o    (records_used_o),
+      .records_used_o    (records_used),
       .tags_used_o       (tags_used_o)
   );
+
+  assign records_used_o = records_used;
 
   // --------------------------------------------------------------------------
   // Per-ID order of B

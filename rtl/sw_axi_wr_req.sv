@@ -14,6 +14,7 @@ module sw_axi_wr_req
     parameter  int unsigned NODE_LSB   = NODE_LSB_DEFAULT,
     parameter  int unsigned WR_RECORDS = WR_RECORDS_DEFAULT,
     localparam int unsigned REC_W      = (WR_RECORDS > 1) ? $clog2(WR_RECORDS) : 1,
+    localparam int unsigned USED_W     = $clog2(MAX_RECORDS + 1),
     localparam int unsigned PAGE_W     = AXI_ADDR_W - PAGE_LSB
 ) (
     input  logic                                           clk_i,
@@ -37,6 +38,7 @@ module sw_axi_wr_req
     input  logic                                           rec_free_any_i,
     input  logic            [     REC_W-1:0]               rec_free_index_i,
     input  logic            [WR_RECORDS-1:0]               rec_busy_i,
+    input  logic            [    USED_W-1:0]               rec_used_i,
     input  logic            [WR_RECORDS-1:0]               rec_modifiable_i,
     input  logic            [WR_RECORDS-1:0][AXI_ID_W-1:0] rec_id_i,
     input  sw_coord_t       [WR_RECORDS-1:0]               rec_node_i,
@@ -148,8 +150,9 @@ module sw_axi_wr_req
           idunq: s_axi_awidunq_i
       };
 
-  // AWREADY is also held low while the write at the output waits on a
-  // hazard, so that no later AW is accepted during the wait
+  // AWREADY is held low while the write at the output waits on a hazard, so
+  // that no later AW is accepted during the wait, and while no record is
+  // left for a new AW beside the write at the output
   sw_axi_wr_skid #(
       .WIDTH($bits(aw_t))
   ) u_aw_skid (
@@ -206,8 +209,18 @@ module sw_axi_wr_req
     end
   end
 
-  assign hazard  = |hazard_vec;
-  assign aw_hold = aw_valid && !aw_local && hazard;
+  assign hazard = |hazard_vec;
+
+  // --------------------------------------------------------------------------
+  // AW hold
+  // --------------------------------------------------------------------------
+  // The write at the output has no record until it is taken, so it counts
+  // against the free records. The count is registered and misses a record
+  // freed in this cycle, which keeps the B handshake off AWREADY.
+  logic aw_room;
+
+  assign aw_room = (32'(rec_used_i) + 32'(aw_valid)) < WR_RECORDS;
+  assign aw_hold = (aw_valid && !aw_local && hazard) || !aw_room;
 
   // --------------------------------------------------------------------------
   // Part cutter
@@ -344,6 +357,9 @@ module sw_axi_wr_req
   // Assertions
   // --------------------------------------------------------------------------
   `SW_ASSERT(a_take_free_record, aw_take |-> rec_free_any_i)
+  `SW_ASSERT(a_buffered_aw_record, aw_valid |-> rec_free_any_i)
+  `SW_ASSERT(a_records_hold_awready,
+             32'(rec_used_i) >= WR_RECORDS |-> !(s_axi_awvalid_i && s_axi_awready_o))
   `SW_ASSERT(a_done_has_part, part_done_i |-> cur_valid_q)
   `SW_ASSERT(
       a_part_beats,

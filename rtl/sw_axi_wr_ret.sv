@@ -151,6 +151,31 @@ module sw_axi_wr_ret
   assign answer_record = tag_record_q[check_tag];
 
   // --------------------------------------------------------------------------
+  // Response tail
+  // --------------------------------------------------------------------------
+  // The node may deliver the last beat of a packet some cycles after its
+  // header. A matched record stays unsettled until that beat has arrived,
+  // which holds both its hazard wait and its B. One register covers every
+  // record because the sink takes one packet at a time.
+  logic             tail_wait_q;
+  logic [REC_W-1:0] tail_record_q;
+  logic             tail_seen;
+
+  assign tail_seen = rsp_valid_i && rsp_beat_i.last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_wait_q   <= 1'b0;
+      tail_record_q <= '0;
+    end else if (answer_valid) begin
+      tail_wait_q   <= rsp_in_packet_q && !tail_seen;
+      tail_record_q <= answer_record;
+    end else if (tail_seen) begin
+      tail_wait_q <= 1'b0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Tag table
   // --------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -190,13 +215,15 @@ module sw_axi_wr_ret
   logic                                         b_handshake;
   logic         [     REC_W-1:0]                b_record_q;
 
+  logic         [WR_RECORDS-1:0]                tail_hold;
   logic         [WR_RECORDS-1:0]                part_out;
   logic         [WR_RECORDS-1:0]                part_in;
 
-  // Settled once every part has left and been answered
+  // Settled once every part has left and been answered, up to the last beat
   always_comb begin
     for (int r = 0; r < WR_RECORDS; r++) begin
-      rec_settled[r] = rec_issued_q[r] && (rec_pending_q[r] == '0);
+      tail_hold[r]   = tail_wait_q && (tail_record_q == REC_W'(r));
+      rec_settled[r] = rec_issued_q[r] && (rec_pending_q[r] == '0) && !tail_hold[r];
       part_out[r]    = issue_valid_i && (issue_record_i == REC_W'(r));
       part_in[r]     = answer_valid && (answer_record == REC_W'(r));
     end
@@ -429,6 +456,12 @@ module sw_axi_wr_ret
     `SW_ASSERT(a_b_tags_free, s_axi_bvalid_o && (b_record_q == REC_W'(r)) |-> !(|owned))
   end
 `endif
+
+  // One response packet at a time, and the record of a packet whose last
+  // beat is still to come holds later writes
+  `SW_ASSERT(a_tail_one_packet, answer_valid |-> !tail_wait_q)
+  `SW_ASSERT(a_tail_in_packet, tail_wait_q |-> rsp_in_packet_q)
+  `SW_ASSERT(a_tail_holds_record, tail_wait_q |-> rec_busy_o[tail_record_q])
 
   // A matched response comes from the node its part was sent to
   `SW_ASSERT(a_rsp_node, answer_valid |-> (check_node_q == rec_node_q[answer_record]))

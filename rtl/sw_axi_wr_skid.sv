@@ -5,7 +5,8 @@
 `include "sw_assert.svh"
 
 module sw_axi_wr_skid #(
-    parameter int unsigned WIDTH = 8
+    parameter int unsigned WIDTH        = 8,
+    parameter bit          READY_ON_POP = 1'b0
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
@@ -28,9 +29,11 @@ module sw_axi_wr_skid #(
 
   // Ready depends on the spill register and the hold, and is low in reset.
   // The hold must come from registers, so that no input reaches ready_o.
-  assign ready_o  = rst_ni && !spill_valid_q && !hold_i;
-  assign push     = valid_i && ready_o;
+  // With READY_ON_POP a full buffer also takes a beat while its output entry
+  // leaves, so ready_i reaches ready_o and must come from registers too.
   assign pop      = out_valid_q && ready_i;
+  assign ready_o  = rst_ni && !hold_i && (!spill_valid_q || (READY_ON_POP && pop));
+  assign push     = valid_i && ready_o;
   assign out_load = pop || !out_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -40,7 +43,7 @@ module sw_axi_wr_skid #(
     end else begin
       if (out_load) begin
         out_valid_q   <= spill_valid_q || push;
-        spill_valid_q <= 1'b0;
+        spill_valid_q <= spill_valid_q && push;
       end else if (push) begin
         spill_valid_q <= 1'b1;
       end
@@ -51,7 +54,7 @@ module sw_axi_wr_skid #(
     if (out_load) begin
       out_data_q <= spill_valid_q ? spill_data_q : data_i;
     end
-    if (!out_load && push) begin
+    if (push && (spill_valid_q || !out_load)) begin
       spill_data_q <= data_i;
     end
   end
@@ -65,5 +68,6 @@ module sw_axi_wr_skid #(
   `SW_ASSERT_HANDSHAKE(a_in_hold, valid_i, ready_o, data_i)
   `SW_ASSERT_HANDSHAKE(a_out_hold, valid_o, ready_i, data_o)
   `SW_ASSERT(a_spill_only_when_full, spill_valid_q |-> out_valid_q)
+  `SW_ASSERT(a_push_into_full, push && spill_valid_q |-> pop)
 
 endmodule

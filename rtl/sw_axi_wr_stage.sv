@@ -74,8 +74,12 @@ module sw_axi_wr_stage
   logic [AXI_STRB_W-1:0] w_strb;
   logic                  w_trace;
 
+  // The beat at the output is taken on registered state only, so a full
+  // buffer can take the next beat in the cycle its output leaves. This keeps
+  // WREADY high when W starts in the cycle of its AW.
   sw_axi_wr_skid #(
-      .WIDTH(W_PAYLOAD_W)
+      .WIDTH       (W_PAYLOAD_W),
+      .READY_ON_POP(1'b1)
   ) u_w_skid (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

@@ -29,11 +29,13 @@ them.
    sw_ram_2p            Beat storage of the staging buffer
    ===================  ==============================================================
 
-Every output of the unit except AWREADY comes from a register. WREADY is the
-inverted spill register of its skid buffer, and AWREADY is the inverted spill
-register of the AW skid buffer, also held low during a hazard wait (section
-2.1). Both are gated by ``rst_ni``, so no transfer is accepted in reset and one can
-be accepted in the first cycle after it.
+Every output of the unit except AWREADY and WREADY comes from a register.
+The two readies are decoded from registers only, so no AXI input reaches
+them. AWREADY follows the spill entry of the AW skid buffer, the hazard wait
+and the record count (section 2.1), and WREADY follows the W skid buffer and
+the slot being filled (section 2.2). Both are gated by ``rst_ni``, so no
+transfer is accepted in reset and one can be accepted in the first cycle
+after it.
 
 2. Pipeline
 ===========
@@ -42,20 +44,31 @@ be accepted in the first cycle after it.
 -----------
 
 An accepted AW is held in the AW skid buffer, which has an output entry and a
-spill entry. The decode stage reads the output entry
-and takes the write in the cycle in which all of the following hold: the
-cutter is idle or finishes its current write in that cycle, a record is free,
-and the write is locally answered or has no hazard (section 5.2). Taking the
-write allocates the lowest free record, enters it into the order chain and
-loads the cutter with the first part.
+spill entry. The decode stage reads the output entry and takes the write in
+the cycle in which all of the following hold: the cutter is idle or finishes
+its current write in that cycle, a record is free, and the write is locally
+answered or has no hazard (section 5.2). Taking the write allocates the
+lowest free record, enters it into the order chain and loads the cutter with
+the first part.
 
-A write that waits for the cutter or a record stays in the output entry, and
-one more AW can be accepted into the spill entry. While the write in the
-output entry waits on a hazard, AWREADY is held low, so no AW is accepted
-during the wait, as the interface datasheet requires (section 6.3, hazards).
-AWREADY rises in the cycle in which the wait ends. The hold is decoded from
-the output entry and the record table through the hazard compare, and no
-AXI input reaches AWREADY.
+A write that waits for the cutter stays in the output entry, and one more AW
+can be accepted into the spill entry. AWREADY is held low in two cases:
+
+* The write in the output entry waits on a hazard, so no AW is accepted
+  during the wait (interface datasheet, section 6.3, hazards). AWREADY rises
+  in the cycle in which the wait ends.
+* No record would be left for the new AW. The write in the output entry has
+  no record until it is taken, so AWREADY is low while the records in use
+  (``records_used_o``) plus the valid output entry reach WR_RECORDS. An AW is
+  therefore accepted only while a record is free for it (interface
+  datasheet, sections 6.1 and 11), and a write never waits in the buffer for
+  a record.
+
+Both holds are decoded from registers, the hazard hold through the hazard
+compare of the output entry with the record table. The record count is a
+register, so a record freed by a B handshake in cycle t lets an AW in from
+cycle t+1 and BREADY does not reach AWREADY. With every record in use and the
+next AW waiting at the port, that write is taken in cycle t+2.
 
 The checks are made on the decoded write in the order below.
 
@@ -77,10 +90,15 @@ the write was taken, with the ID and the address of the write and
 
 W beats pass a second skid buffer. The beat at its output is taken when the
 cutter holds a part and the slot of that part is free, or at once when the
-part belongs to a locally answered write. A taken beat is written into the
-staging buffer, and its strobes and WTRACE go into the header of the slot.
-The part's last beat marks the slot full and moves the cutter on to the next
-part in the same cycle.
+part belongs to a locally answered write. That decision uses registers only,
+so WREADY is high while the spill entry is empty or the beat at the output is
+taken, and a full buffer takes a new beat in the cycle its output leaves.
+When W starts in the cycle of its AW, the first two beats wait in the buffer
+while the write is decoded, and W still flows at one beat per cycle.
+
+A taken beat is written into the staging buffer, and its strobes and WTRACE
+go into the header of the slot. The part's last beat marks the slot full and
+moves the cutter on to the next part in the same cycle.
 
 Beats are counted against AWLEN, so the beats of a write are its AWLEN + 1
 beats that follow the previous write's beats in AW order, and WLAST is not
@@ -101,7 +119,13 @@ register is loaded whenever it is empty or its beat is taken, so
 The head beat of a response packet on ``rsp_valid_i`` is registered with its
 source node. In the next cycle its tag is looked up and, if it matches
 (section 6), the tag is freed and the record's count of open parts, its worst
-response and its BTRACE are updated. Further beats of the packet are ignored.
+response and its BTRACE are updated. The data of further beats is ignored.
+
+The node may deliver the last beat of a response packet some cycles after
+its header. When the last beat has not arrived by the lookup cycle, one
+register keeps the matched record until it does. One register is enough
+because the sink takes one packet at a time. A part counts as answered once its
+header is matched and the last beat of its packet has arrived.
 
 A record is ready for B when every part has been sent and answered, or, for
 a locally answered write, when its last W beat has been taken, and when it no
@@ -113,8 +137,8 @@ the B handshake.
 2.4 Zero-load cycle counts
 --------------------------
 
-The figures below are measured by ``test_wr_latency`` with every ready held
-high. A transfer "in cycle c" has valid and ready high in cycle c.
+The figures below are counted with every ready held high. A transfer "in
+cycle c" has valid and ready high in cycle c.
 
 .. table:: Zero-load cycle counts
 
@@ -124,13 +148,23 @@ high. A transfer "in cycle c" has valid and ready high in cycle c.
    WLAST handshake in cycle c, AW taken earlier            ``req_valid_o``
                                                            with the head
                                                            beat in cycle c+3
+   WLAST handshake in cycle c, first W beat in the cycle   ``req_valid_o``
+   of its AW and the beats of the part without a gap       with the head
+                                                           beat in cycle c+4
    Head beat of a write response on ``rsp_valid_i`` in     BVALID in cycle
-   cycle c, last part of a write                           c+3
+   cycle c, last part of a write, its last beat in         c+3
+   cycle c+1
    ======================================================  =================
 
-The test measures a one-beat write. The path from the last beat of any part
-to its head beat is the same. At full load the unit takes one W beat per cycle while a
-slot is free and sends one packet beat per cycle.
+``test_wr_latency`` measures the first and the last row on a one-beat write.
+The path from the last beat of any part to its head beat is the same. The
+second row is measured on writes of one, five and ten beats by
+``test_wrind_zero_load`` and ``test_wrind_zero_load_w_with_aw`` of the second
+testbench (``make -C dv/unit test UNIT=axiwrind``), which also check that
+WREADY stays high. A response whose last beat arrives later than cycle c+1
+delays BVALID to the second cycle after that beat. At full load the unit
+takes one W beat per cycle while a slot is free and sends one packet beat per
+cycle.
 
 3. Cutting
 ==========
@@ -169,7 +203,7 @@ Three slots are used where two would hold one part filling and one being
 sent. With two, the one-beat last part of a 16-beat write takes a whole slot
 and W stops until the part before it has left, so ``test_wrperf_rate``
 measured 0.593 W beats per cycle, below the write target of 0.6. With the
-third slot W keeps filling and the same test measures 0.620.
+third slot W keeps filling and the same test measures 0.621.
 
 5. Records, tags and order
 ==========================
@@ -207,12 +241,13 @@ release.
 
 The decode stage compares the write with every record in one cycle, and
 again in every cycle while it waits. It waits while some record of a sent
-write is not yet answered in full (issued and a pending count of zero) and
-has the same ID and node, and either of the two writes is non-modifiable or
-both lie in the same 4 KB page. The wait ends in the cycle after the
-earlier write's last response is matched, whether or not its B has left.
-Locally answered writes neither wait nor make others wait, since they send
-nothing.
+write is not yet answered in full and has the same ID and node, and either of
+the two writes is non-modifiable or both lie in the same 4 KB page. A record
+is answered in full when it is issued, its pending count is zero and the last
+beat of its last response packet has arrived (section 2.3). The wait ends in
+the cycle after that last beat. The B of the earlier write is held to the
+same point, which keeps its record valid for the compare. Locally answered
+writes neither wait nor make others wait, since they send nothing.
 
 Parts of one write leave in order, since there is one cutter. A later part
 of a FIXED write waits in its slot until the record's pending count is zero,
@@ -285,6 +320,11 @@ buffers and the RAM wrapper.
    a_hazard_holds_aw          A write with a hazard is not taken
    a_hazard_holds_awready     No AW handshake while the write in the output entry waits on a
                               hazard
+   a_records_hold_awready     No AW handshake while every record is in use
+   a_buffered_aw_record       A write in the AW skid buffer always finds a free record
+   a_tail_one_packet,         One response packet is in progress at a time, and the record of
+   a_tail_in_packet,          a matched packet whose last beat is still to come holds later
+   a_tail_holds_record        writes in the hazard compare
    a_counts                   Pool counts equal the records and tags in use
    a_issue_live_record,       Sending, answering and dropping touch a valid record of the
    a_answer_live_record,      right kind, and a response never meets a pending count of zero
@@ -362,11 +402,24 @@ with assertions on and starts from a random state.
    axi_wr_perf      test_wrperf_rate        Default pools
    ===============  ======================  ========================================
 
-Every run passed on both simulators (23 test cases each). The rate test
-measured 1,024 W beats in 1,651 cycles, 0.620 beats per cycle, on both. The
-seed 2 runs on Verilator passed as well. The drop test turns
-``a_rsp_matched`` off through a testbench parameter, because it sends
-unmatched responses on purpose.
+On both simulators 20 of the 23 test cases passed. The rate test measured
+1,024 W beats in 1,650 cycles, 0.621 beats per cycle, on both. The three
+failures are coverage checks of the testbench, and none of them found a
+mismatch against the model:
+
+* ``test_wr_chain`` in axi_wr_default and axi_wr_mid saw no allocation in the
+  cycle of a B handshake. The response packets start at random, and the
+  sweep of the second AW missed that cycle by one. The same runs pass at
+  SEED = 2 on the simulator of the tool folder.
+* ``test_wr_hazard`` in axi_wr_small saw two hazard waits where it needs
+  three, at SEED = 1 on both simulators and at SEED = 2 on the simulator of
+  the tool folder. With two records the AW of the fourth write is
+  taken only after the B of the second write (section 2.1). By then the
+  third write, which it conflicts with, has been answered, so the testbench
+  does not count a wait.
+
+The drop test turns ``a_rsp_matched`` off through a testbench parameter,
+because it sends unmatched responses on purpose.
 
 10. Limits
 ==========
@@ -377,3 +430,6 @@ unmatched responses on purpose.
   it wait too.
 * Locally answered writes use no tag, and writes that cross a 4 KB boundary
   (an AXI violation) wrap within the page.
+* A write response of one beat (TLAST on its header) is matched like one of
+  two beats, whereas the interface datasheet (section 6.6) drops a response
+  without a data beat.
