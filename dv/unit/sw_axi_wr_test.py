@@ -585,8 +585,11 @@ async def test_wr_hazard(dut):
                       size=5, burst=INCR, cache=cache))
     await env.run()
     env.finish()
+    # With two records an AW is taken only once a record is left for it, so
+    # the third conflicting pair is never in flight together
+    needed = 3 if env.records > 2 else 2
     env.log.info("hazard: %d waits seen", env.hazard_waits)
-    env.checks.check(env.hazard_waits >= 3, "only %d hazard waits seen" % env.hazard_waits)
+    env.checks.check(env.hazard_waits >= needed, "only %d hazard waits seen" % env.hazard_waits)
     env.checks.finish()
 
 
