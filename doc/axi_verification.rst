@@ -480,16 +480,19 @@ named in the tool folder.
    =========================================  ===========================  ==========
    Make target                                Result                       Target
    =========================================  ===========================  ==========
-   ``make -j2 -C dv/axi test``                51 model and port cases,     all pass
-                                              31 mesh runs, 30 passed and
-                                              1 known issue
-                                              (hazard_aw_hold), 9 minutes
-                                              on a shared 8-core machine
+   ``make -j3 -C dv/axi test``                51 model and port cases and  all pass
+                                              31 mesh runs, all passed
    ``make -C dv/unit test UNIT=cplind``       16 cases passed on the       all pass
                                               simulator and on Verilator
    ``make -C dv/unit test UNIT=axiregs``      12 cases of axi_regs         all pass
                                               passed, axi_regs_lone fails
                                               on the APB assumption
+                                              (known issue)
+   ``make -C dv/unit test UNIT=axirdind``     21 cases passed on the       all pass
+                                              simulator and on Verilator
+   ``make -C dv/unit test UNIT=axiwrind``     35 cases passed              all pass
+   ``make -C dv/unit test UNIT=axiwr``        21 cases passed, the chain   all pass
+                                              sweep of two runs fails
                                               (known issue)
    ``make -C dv/axi perf``, read_throughput   0.833 beats per cycle at R   0.75
                                               (0.875 without the first
@@ -510,6 +513,15 @@ named in the tool folder.
 
 The runs below fail and stay in as known issues of their makefiles.
 
+* axi_wr_default and axi_wr_mid, test_wr_chain (``dv/unit``): the write
+  path's first unit test sweeps a same-ID AW over the cycles around the B
+  handshake of the write before it, to see an allocation meet a release in
+  the order chain. Since the write path was changed to hold AWREADY with
+  every record in use and to end the hazard wait on the last response beat,
+  an AW taken in the cycle of that B moves the B one cycle later, so the
+  sweep no longer sees the two meet. The cause of that cycle
+  has not been traced. The same-cycle release of the chain is still met in
+  the axi_wr_small run and proved by the order chain's proof.
 * axi_regs_lone (``dv/unit``): an APB access phase without a setup phase is
   ignored by the register block, as datasheet section 9.1 says, but the
   block's APB assumption (``m_apb_enable_after_setup``) reports it as a
