@@ -152,7 +152,8 @@ section), each with its test.
         address can reach memory out of order               only after the previous part's response       model
    A5   A refused atomic transaction owes R       Medium    The port has no AWATOP, and the property      Port list check of the
         beats that never come                               Atomic_Transactions is False                  interface's verification
-   A6   The data buffers would be twice the       Budget    Both buffers sit behind the RAM wrapper on    make synth-axi (twelve macros);
-        node's flops                                        the PDK's 1R1W register-file macros           no layout of the interface yet
-                                                                                                          (known issue)
+   A6   The data buffers would be twice the       Budget    Both buffers sit behind the RAM wrapper on    make synth-axi (twelve macros,
+        node's flops                                        the PDK's 1R1W register-file macros           21,957 flops); make pnr-axi,
+                                                                                                          the macros placed in the read
+                                                                                                          path and completer layouts
    ===  ========================================  ========  ============================================  ==============================
