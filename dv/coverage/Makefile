@@ -14,17 +14,15 @@ AXI_BUILD  := $(BUILD_DIR)/axi
 MERGED     := $(BUILD_DIR)/merged.dat
 ANNOTATED  := $(BUILD_DIR)/annotated
 
-.PHONY: all runs report mesh-runs unit-runs axi-runs held-proof clean
+.PHONY: all runs report mesh-runs unit-runs axi-runs proofs clean
 
 # The report alone merges whatever runs are present, so one set of runs can be
 # repeated without the others
 all: runs
 	@$(MAKE) --no-print-directory report
 
-# The AXI5 NI mesh runs are not yet part of make coverage: two cover points of
-# its register block have no test, so they are run and reported on their own
-# (make -C dv/coverage axi-runs report)
-runs: mesh-runs unit-runs held-proof
+# The node and AXI5 NI mesh builds take longest, so they start first
+runs: mesh-runs axi-runs unit-runs proofs
 
 # -----------------------------------------------------------------------------
 # Runs
@@ -43,6 +41,15 @@ unit-runs:
 	@$(MAKE) --no-print-directory -C $(ROOT)/dv/unit test SIM=verilator LINE_COVERAGE=1 \
 	  BUILD_DIR=$(UNIT_BUILD) || touch $(BUILD_DIR)/unit.failed
 
+# -----------------------------------------------------------------------------
+# AXI5 NI mesh runs
+# -----------------------------------------------------------------------------
+# The unit testbenches cover the read path, write path, completer and register
+# block, so the mesh adds only what the port and the top need. One run on a
+# 2x1x1 mesh does that, and its build takes a fraction of the time of 2x2x2.
+# Runs are test:mesh:seed:pools, as in the AXI5 NI regression.
+AXI_RUNS := backpressure:2x1x1:6:default
+
 # The AXI5 NI mesh makefile has no coverage switch, so its Verilator arguments
 # are given whole with the coverage options added
 AXI_VERILATOR_ARGS := --assert -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN -j 3 \
@@ -52,15 +59,25 @@ axi-runs:
 	@mkdir -p $(BUILD_DIR)
 	@rm -rf $(AXI_BUILD)/run $(BUILD_DIR)/axi.failed
 	@$(MAKE) --no-print-directory -C $(ROOT)/dv/axi regression SIM=verilator \
-	  VERILATOR_ARGS="$(AXI_VERILATOR_ARGS)" BUILD_DIR=$(AXI_BUILD) || touch $(BUILD_DIR)/axi.failed
+	  REGRESSION="$(AXI_RUNS)" VERILATOR_ARGS="$(AXI_VERILATOR_ARGS)" BUILD_DIR=$(AXI_BUILD) \
+	  || touch $(BUILD_DIR)/axi.failed
 
-# Proof behind the exclusion of the cover point c_held_dropped
-held-proof:
+# -----------------------------------------------------------------------------
+# Proofs behind exclusions
+# -----------------------------------------------------------------------------
+# held_dropped: c_held_dropped of sw_ctrl
+# head_waits:   c_tx_head_waits of sw_axi_port
+PROOFS := held_dropped head_waits
+
+proofs: $(addprefix proof-,$(PROOFS))
+
+# The report reads each proof's own status file, so a proof that did not run
+# fails like one that did not pass
+proof-%:
 	@mkdir -p $(BUILD_DIR)
-	@rm -rf $(BUILD_DIR)/held_dropped $(BUILD_DIR)/proof.failed
-	@cd $(COV_DIR) && sby -f held_dropped.sby -d $(BUILD_DIR)/held_dropped \
-	  > $(BUILD_DIR)/held_dropped.log 2>&1 \
-	  || { tail -5 $(BUILD_DIR)/held_dropped.log; touch $(BUILD_DIR)/proof.failed; }
+	@rm -rf $(BUILD_DIR)/$*
+	@cd $(COV_DIR) && sby -f $*.sby -d $(BUILD_DIR)/$* > $(BUILD_DIR)/$*.log 2>&1 \
+	  || tail -5 $(BUILD_DIR)/$*.log
 
 # -----------------------------------------------------------------------------
 # Merge, annotate and report
@@ -79,9 +96,13 @@ report:
 	$(PYTHON) $(COV_DIR)/report.py --data $(MERGED) --rtl $(ROOT)/rtl \
 	  --exclusions $(COV_DIR)/exclusions.txt --tool-log $(BUILD_DIR)/annotate.log \
 	  --out $(BUILD_DIR)/report --runs $$(cat $(BUILD_DIR)/runs.txt) || status=1; \
-	for part in mesh unit axi proof; do \
+	for part in mesh unit axi; do \
 	  if [ -e $(BUILD_DIR)/$$part.failed ]; then \
 	    echo "coverage: FAIL $$part runs failed"; status=1; fi; \
+	done; \
+	for proof in $(PROOFS); do \
+	  if [ ! -e $(BUILD_DIR)/$$proof/PASS ]; then \
+	    echo "coverage: FAIL proof $$proof did not pass"; status=1; fi; \
 	done; \
 	exit $$status
 

@@ -1,3 +1,7 @@
+# ============================================================================
+# held_dropped.sby : proof that a due held change is applied
+# ============================================================================
+
 [options]
 mode prove
 

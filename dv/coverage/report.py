@@ -126,8 +126,7 @@ def tool_summary(log_path):
 class Exclusion:
     """Points of one file, or of every file for '*', whose line holds TEXT,
     or lie from a line holding START to the next line holding END for
-    'START .. END'. '(no points)' states that a file has none, and '(not
-    measured)' that no run of the coverage target reaches the file."""
+    'START .. END'. '(no points)' states that a file has none."""
 
     def __init__(self, number, file_name, text, reason):
         self.number = number
@@ -137,7 +136,6 @@ class Exclusion:
         self.points = 0
         self.start, _, self.end = text.partition(" .. ")
         self.no_points = text == "(no points)"
-        self.not_measured = text == "(not measured)"
 
     def lines(self, source):
         """Line numbers of one file that the exclusion covers."""
@@ -234,18 +232,16 @@ def main():
     for exclusion in exclusions:
         if exclusion.file_name != "*" and exclusion.file_name not in sources:
             problems.append("exclusion on line %d names no RTL file" % exclusion.number)
-        if exclusion.no_points or exclusion.not_measured:
+        if exclusion.no_points:
             if by_file.get(exclusion.file_name):
                 problems.append("exclusion on line %d: %s has coverage points"
                                 % (exclusion.number, exclusion.file_name))
             else:
                 exclusion.points = 1
-    unmeasured = {exclusion.file_name for exclusion in exclusions if exclusion.not_measured}
     for name, file_points in by_file.items():
         covered = []
         for exclusion in exclusions:
-            if exclusion.file_name in ("*", name) and not (exclusion.no_points or
-                                                             exclusion.not_measured):
+            if exclusion.file_name in ("*", name) and not exclusion.no_points:
                 try:
                     covered.append((exclusion, exclusion.lines(sources[name])))
                 except ParseError as exc:
@@ -259,9 +255,8 @@ def main():
                     point.excluded = exclusion
                     exclusion.points += 1
                     break
-    # An exclusion in a file that no run reaches waits until the file is measured
     for exclusion in exclusions:
-        if exclusion.points == 0 and exclusion.file_name not in unmeasured:
+        if exclusion.points == 0:
             problems.append("exclusion on line %d matches no point" % exclusion.number)
 
     # Lines and branches per file
@@ -297,8 +292,6 @@ def main():
             if not line_state[number]:
                 holes.append("%s:%d: line never run: %s"
                              % (name, number, sources[name][number - 1].strip()))
-        if name in unmeasured:
-            continue
         if not file_points and not any(exclusion.no_points and exclusion.file_name == name
                                        for exclusion in exclusions):
             problems.append("%s has no coverage points" % name)
@@ -354,10 +347,6 @@ def main():
     for exclusion in exclusions:
         if exclusion.no_points:
             out.append("no points             %-18s %s" % (exclusion.file_name, exclusion.reason))
-        elif exclusion.not_measured:
-            out.append("NOT MEASURED          %-18s %s" % (exclusion.file_name, exclusion.reason))
-        elif exclusion.file_name in unmeasured:
-            out.append("excluded, unmeasured  %-18s %s" % (exclusion.file_name, exclusion.reason))
         else:
             out.append("excluded %4d points  %-18s %s" % (exclusion.points, exclusion.file_name,
                                                           exclusion.reason))
