@@ -9,6 +9,13 @@ CFLAGS     := -O2 -mcx16
 THREADS    ?= 2
 TIME_LIMIT ?= 300
 
+# The long mixed runs of the AXI5 NI model are kept out of make model. They
+# get more threads and a memory limit for a shared machine, and a run that
+# reaches the limit fails.
+FULL_THREADS    ?= 3
+FULL_MEMORY     ?= 10737418240
+FULL_TIME_LIMIT ?= 14400
+
 # ----------------------------------------------------------------------------
 # Runs
 # ----------------------------------------------------------------------------
@@ -56,6 +63,11 @@ config.writes            := $(call SET,USE_READS,false)
 config.mixed             := $(call SET,NUM_IDS,1) $(call SET,NUM_PAGES,1) \
                             $(call SET,NUM_COMPLETERS,1) $(call SET,NUM_TAGS,2) \
                             $(call SET,BUDGET,3)
+config.mixed_tags        := $(call SET,NUM_IDS,1) $(call SET,NUM_PAGES,1) \
+                            $(call SET,NUM_COMPLETERS,1)
+config.mixed_ids         := $(call SET,NUM_PAGES,1) $(call SET,NUM_COMPLETERS,1) \
+                            $(call SET,NUM_TAGS,2) $(call SET,BUDGET,3)
+config.mixed_full        :=
 config.few_tags          := $(config.reads) $(call SET,NUM_TAGS,2) \
                             $(call SET,NUM_ENTRIES,1)
 config.chain_by_number   := $(config.reads) $(call SET,CHAIN_BY_NUMBER,true)
@@ -89,7 +101,7 @@ config = $(lastword $(subst ., ,$(1)))
 # ----------------------------------------------------------------------------
 # Targets
 # ----------------------------------------------------------------------------
-.PHONY: all clean
+.PHONY: all clean mixed-large mixed-full
 .SECONDARY:
 .SECONDEXPANSION:
 
@@ -98,6 +110,15 @@ config = $(lastword $(subst ., ,$(1)))
 
 all: $(PASS_RUNS:%=$(BUILD)/%.pass) $(FAIL_RUNS:%=$(BUILD)/%.fail)
 	@echo "$(words $(PASS_RUNS)) models passed, $(words $(FAIL_RUNS)) mutant copies failed as expected"
+
+LONG_RUNS := axi_order.mixed_tags axi_order.mixed_ids axi_order.mixed_full
+
+mixed-large: $(BUILD)/axi_order.mixed_tags.pass $(BUILD)/axi_order.mixed_ids.pass
+mixed-full: $(BUILD)/axi_order.mixed_full.pass
+
+$(LONG_RUNS:%=$(BUILD)/%.c):    THREADS    = $(FULL_THREADS)
+$(LONG_RUNS:%=$(BUILD)/%.pass): TIME_LIMIT = $(FULL_TIME_LIMIT)
+$(LONG_RUNS:%=$(BUILD)/%.pass): RUN_LIMIT  = prlimit --as=$(FULL_MEMORY)
 
 $(BUILD)/%.m: $$(call model,$$*).m | $(BUILD)
 	sed -e '1s/^//' $(config.$(call config,$*)) $< > $@
@@ -112,7 +133,8 @@ $(BUILD)/%.bin: $(BUILD)/%.c
 # The verifier exits 0 only when it found no error and every cover was hit
 $(BUILD)/%.pass: $(BUILD)/%.bin
 	@rm -f $@
-	@status=0; timeout $(TIME_LIMIT) $< > $(BUILD)/$*.log 2>&1 || status=$$?; \
+	@status=0; timeout $(TIME_LIMIT) $(RUN_LIMIT) $< \
+	  > $(BUILD)/$*.log 2>&1 || status=$$?; \
 	grep "states, " $(BUILD)/$*.log | sed 's/^[[:space:]]*/$*: /'; \
 	if [ $$status -ne 0 ]; then \
 	  echo "FAIL $*: exit $$status, see $(BUILD)/$*.log"; exit 1; fi; \

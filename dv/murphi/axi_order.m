@@ -192,6 +192,199 @@ begin
 end;
 
 -- ----------------------------------------------------------------------------
+-- Canonical form
+-- ----------------------------------------------------------------------------
+-- Free records, tags and tracker entries are wholly undefined and alike, and
+-- every rule treats the others alike whatever their number, except that the
+-- lowest free one is taken. Each rule that changes them therefore ends by
+-- renumbering the live records by age, then the held tags by what they
+-- hold, and by sorting each completer's entries. States that differ only in
+-- these numbers are stored once. The renumbering keeps the order of the free
+-- records, so the record taken next is the same one.
+
+function tag_key(s: tag_info_t): 0..255;
+begin
+  if s.state = TAG_FREE then
+    return 255;
+  end;
+  return ((s.state = TAG_DATA ? 1 : 0) * NUM_RECORDS + s.rec) * MAX_PARTS
+         + s.part;
+end;
+
+function entry_key(s: entry_info_t): 0..255;
+var
+  n: 0..2;
+begin
+  switch s.state
+    case E_FREE:   return 255;
+    case E_STAGED: n := 0;
+    case E_ISSUED: n := 1;
+    case E_DONE:   n := 2;
+  end;
+  return (n * 2 + s.pkt.dir) * NUM_TAGS + s.pkt.tag;
+end;
+
+procedure renumber_records(d: dir_t);
+var
+  number: array [rec_t] of rec_t;
+  held:   array [rec_t] of record_t;
+  rank:   0..NUM_RECORDS;
+  moved:  boolean;
+begin
+  moved := false;
+  for r: rec_t do
+    rank := 0;
+    for x: rec_t do
+      if records[d][r].live then
+        if records[d][x].live then
+          if records[d][x].g_older[r] then
+            rank := rank + 1;
+          end;
+        end;
+      elsif records[d][x].live | x < r then
+        rank := rank + 1;
+      end;
+    end;
+    number[r] := rank;
+    moved := moved | rank != r;
+  end;
+  if !moved then
+    return;
+  end;
+
+  held := records[d];
+  for r: rec_t do
+    records[d][number[r]] := held[r];
+    if held[r].live then
+      for x: rec_t do
+        records[d][number[r]].g_older[number[x]] :=
+          held[x].live & held[r].g_older[x];
+      end;
+      if held[r].has_succ then
+        records[d][number[r]].succ := number[held[r].succ];
+      end;
+      if held[r].has_pred then
+        records[d][number[r]].pred := number[held[r].pred];
+      end;
+    end;
+  end;
+
+  for t: tag_t do
+    if tags[d][t].state != TAG_FREE then
+      tags[d][t].rec := number[tags[d][t].rec];
+    end;
+  end;
+  for i: slot_t do
+    if net0[i].valid then
+      if net0[i].dir = d then
+        net0[i].g_rec := number[net0[i].g_rec];
+      end;
+    end;
+    if net1[i].valid then
+      if net1[i].dir = d then
+        net1[i].g_rec := number[net1[i].g_rec];
+      end;
+    end;
+  end;
+  for c: node_t do
+    for e: entry_t do
+      if entries[c][e].state != E_FREE then
+        if entries[c][e].pkt.dir = d then
+          entries[c][e].pkt.g_rec := number[entries[c][e].pkt.g_rec];
+        end;
+      end;
+    end;
+  end;
+  if d = READ & r_busy then
+    r_rec := number[r_rec];
+  end;
+end;
+
+procedure renumber_tags(d: dir_t);
+var
+  keys:   array [tag_t] of 0..255;
+  number: array [tag_t] of tag_t;
+  held:   array [tag_t] of tag_info_t;
+  rank:   0..NUM_TAGS;
+  moved:  boolean;
+begin
+  for t: tag_t do
+    keys[t] := tag_key(tags[d][t]);
+  end;
+  moved := false;
+  for t: tag_t do
+    rank := 0;
+    for u: tag_t do
+      if keys[u] < keys[t] | (keys[u] = keys[t] & u < t) then
+        rank := rank + 1;
+      end;
+    end;
+    number[t] := rank;
+    moved := moved | rank != t;
+  end;
+  if !moved then
+    return;
+  end;
+
+  held := tags[d];
+  for t: tag_t do
+    tags[d][number[t]] := held[t];
+  end;
+
+  for i: slot_t do
+    if net0[i].valid then
+      if net0[i].dir = d then
+        net0[i].tag := number[net0[i].tag];
+      end;
+    end;
+    if net1[i].valid then
+      if net1[i].dir = d then
+        net1[i].tag := number[net1[i].tag];
+      end;
+    end;
+  end;
+  for c: node_t do
+    for e: entry_t do
+      if entries[c][e].state != E_FREE then
+        if entries[c][e].pkt.dir = d then
+          entries[c][e].pkt.tag := number[entries[c][e].pkt.tag];
+        end;
+      end;
+    end;
+  end;
+  sort_net(net0);
+  sort_net(net1);
+end;
+
+procedure sort_entries(c: node_t);
+var
+  swap: entry_info_t;
+begin
+  for i: entry_t do
+    for j: entry_t do
+      if j < NUM_ENTRIES - 1 then
+        if entry_key(entries[c][j]) > entry_key(entries[c][j + 1]) then
+          swap := entries[c][j];
+          entries[c][j] := entries[c][j + 1];
+          entries[c][j + 1] := swap;
+        end;
+      end;
+    end;
+  end;
+end;
+
+procedure canonicalize();
+begin
+  for d: dir_t do
+    renumber_records(d);
+    renumber_tags(d);
+  end;
+  for c: node_t do
+    sort_entries(c);
+  end;
+end;
+
+-- ----------------------------------------------------------------------------
 -- Records
 -- ----------------------------------------------------------------------------
 function is_waiting(d: dir_t; r: rec_t): boolean;
@@ -289,7 +482,9 @@ begin
   end;
 
   for x: rec_t do
-    records[d][x].g_older[r] := false;
+    if records[d][x].live then
+      records[d][x].g_older[r] := false;
+    end;
   end;
   clear_record(records[d][r]);
 end;
@@ -389,7 +584,9 @@ ruleset d: dir_t; n: rec_t do
     undefine records[d][n].succ;
     for x: rec_t do
       records[d][n].g_older[x] := false;
-      records[d][x].g_older[n] := records[d][x].live & x != n;
+      if x != n & records[d][x].live then
+        records[d][x].g_older[n] := true;
+      end;
     end;
     for p: part_t do
       records[d][n].g_issued[p] := false;
@@ -413,6 +610,8 @@ ruleset d: dir_t; n: rec_t do
 
     pending[d].valid := false;
     undefine pending[d].txn;
+
+    canonicalize();
   end;
 end;
 
@@ -447,6 +646,8 @@ ruleset d: dir_t; r: rec_t; t: tag_t do
     add_packet(net0, p);
 
     records[d][r].sent := records[d][r].sent + 1;
+
+    canonicalize();
   end;
 end;
 
@@ -468,6 +669,8 @@ ruleset i: slot_t; e: entry_t do
     entries[net0[i].node][e].state := E_STAGED;
     entries[net0[i].node][e].pkt := net0[i];
     remove_packet(net0, i);
+
+    canonicalize();
   end;
 end;
 
@@ -513,6 +716,8 @@ ruleset c: node_t; e: entry_t do
 
     records[d][r].g_issued[p] := true;
     entries[c][e].state := E_ISSUED;
+
+    canonicalize();
   end;
 end;
 
@@ -525,6 +730,8 @@ ruleset c: node_t; e: entry_t do
     records[entries[c][e].pkt.dir][entries[c][e].pkt.g_rec]
       .g_done[entries[c][e].pkt.g_part] := true;
     entries[c][e].state := E_DONE;
+
+    canonicalize();
   end;
 end;
 
@@ -541,6 +748,8 @@ ruleset c: node_t; e: entry_t do
     add_packet(net1, p);
     entries[c][e].state := E_FREE;
     undefine entries[c][e].pkt;
+
+    canonicalize();
   end;
 end;
 
@@ -577,6 +786,8 @@ ruleset i: slot_t do
       tags[d][t].state := TAG_DATA;
     end;
     remove_packet(net1, i);
+
+    canonicalize();
   end;
 end;
 
@@ -626,6 +837,8 @@ ruleset r: rec_t do
       end;
     end;
     stream(r, 0);
+
+    canonicalize();
   end;
 end;
 
@@ -634,6 +847,7 @@ rule "R continues"
 ==>
 begin
   stream(r_rec, r_next);
+  canonicalize();
 end;
 
 -- B waits for every part's response and for its predecessor
@@ -645,6 +859,8 @@ ruleset r: rec_t do
   ==>
   begin
     finish(WRITE, r);
+
+    canonicalize();
   end;
 end;
 
@@ -692,13 +908,14 @@ invariant "the oldest record of an ID never waits"
     -> !is_waiting(d, r)
   end end;
 
--- The case of the recycled number: a record waits on one that was
--- allocated after it, so its own number was freed and reused meanwhile
-cover "a record waits on one allocated after it by number"
-  exists d: dir_t do exists s: rec_t do exists r: rec_t do
-    records[d][s].live & records[d][s].waiting & records[d][r].live
-    & records[d][r].has_succ & records[d][r].succ = s & s < r
-  end end end;
+-- Records are renumbered by age, so the order of their numbers says
+-- nothing. Once more transactions were accepted than there are records, a
+-- number has been freed and taken again.
+cover "a record waits after a record number was reused"
+  exists d: dir_t do exists s: rec_t do
+    records[d][s].live & records[d][s].waiting
+    & issued[d] - (pending[d].valid ? 1 : 0) > NUM_RECORDS
+  end end;
 
 -- A run without writes has no FIXED write
 cover "a later FIXED part waits for the earlier response"
