@@ -167,8 +167,14 @@ the targets on 4x4x4. Each run writes ``results.xml``, ``sim.log``,
 ``status`` and ``seconds`` into ``BUILD_DIR/run/SIM/TEST_MESH_SEED_POOLS``.
 Every 2x2x2 run is kept short, so that the regression fits a CI budget of about
 ten minutes with two simulations at a time. ``SIM=verilator`` selects the open
-simulator through cocotb's makefiles, for coverage. That path has not been run
-yet.
+simulator through cocotb's makefiles. ``make coverage`` runs one test of this
+regression that way, backpressure at seed 6 on a 2x1x1 mesh, by passing it as
+the REGRESSION list. The tests take the mesh size from ``MESH``. The tests
+local_errors and registers address tiles 2 and 3, and zero_load and the
+throughput tests the tile at (1, 1, 0), so they need larger meshes. Of the
+other runs of the regression, long_bursts, random_traffic, reset_traffic and
+long_backpressure were run on 2x1x1 with the simulator named in the tool
+folder and passed.
 
 A 4x4x4 simulation takes close to 4 GB of memory, so the perf runs are best
 made one at a time (``make -C dv/axi perf`` without ``-j``).
@@ -508,6 +514,16 @@ named in the tool folder.
                                               43 (write)
    =========================================  ===========================  ==========
 
+Line and branch coverage of the interface is measured by ``make coverage``
+over the unit testbenches of the read path, write path, completer and
+register block and the one mesh run of section 3, which alone reaches the port
+and the top. In the CI run every file of the interface reached 100 % of its
+lines, and every file but the write return 100 % of its branches (the write
+return 53 of 54). Every reachable cover point of the interface was hit. The
+port's ``c_tx_head_waits`` is excluded, because the node drives non-zero
+ingress space only while TREADY is high, and a proof in the coverage target
+shows that a head of the port never waits.
+
 7. Known issues
 ===============
 
@@ -544,8 +560,10 @@ The weaknesses below are known.
   no write response carrying a read tag.
 * A response's TDEST is checked only to lie inside the mesh, not against the
   source of its request.
-* The coverage of the RTL by these tests has not been measured, and the
-  Verilator path of the makefile has not been run.
+* Coverage runs one mesh test on a 2x1x1 mesh, which alone reaches the port
+  and the top, and the other files of the interface are measured by their
+  unit testbenches. What the 2x2x2 mesh regression itself reaches in the read
+  path, write path, completer and register block is not measured.
 * The throughput targets are measured at one seed and one pair of tiles.
 
 8. Open questions on the datasheet

@@ -1479,26 +1479,19 @@ not model, so no bound is asserted there.
 ============
 
 Line and branch coverage of the RTL is measured with Verilator
-(``make coverage``). The target runs every unit testbench and every 2×2×2 run
-of the node regression with the node testbench runs, all with Verilator's line
-and assertion coverage. The AXI5 NI mesh regression runs with coverage only in
-``make -C dv/coverage axi-runs report``, outside ``make coverage``, until its
-register block has tests for its two missed cover points and its counter
-saturation. The three files that only those runs reach (sw_axi_ni,
-sw_axi_port, sw_axi_regs) are listed in the exclusions as not measured, and the
-report names them. In the clean-clone CI run, ``make coverage`` measured
-1,103 of 1,103 lines and 757 of 758 branches and hit 28 of 28 cover points,
-with the write return lowest at 98 % of its branches. The per-file figures
-below come from an earlier partial merge that included AXI5 mesh runs. The 2×2×2
-node runs cover the three shipped builds: the default, THERMAL_EN = 0 and
-NONMINIMAL_EN = 0. The AXI5 NI is measured by its read, write and completer
-unit testbenches and by its mesh regression, which alone reaches sw_axi_port,
-sw_axi_regs and sw_axi_ni. The coverage files of all runs are merged, an
-annotated copy of every source is written to ``$(BUILD)/coverage/annotated``,
-and ``dv/coverage/report.py`` reads the merged file and prints the per-file
-figures and the cover points. The uncovered lines and branches of every file
-are written to ``$(BUILD)/coverage/report/holes.txt``. Toggle coverage is not
-measured.
+(``make coverage``). The target runs every unit testbench, every 2×2×2 run of
+the node regression with the node testbench runs, and one run of the AXI5 NI
+mesh regression (backpressure at seed 6 on a 2×1×1 mesh, ``AXI_RUNS`` in the
+coverage makefile), all with Verilator's line and assertion coverage. The
+2×2×2 node runs cover the three shipped builds: the default, THERMAL_EN = 0
+and NONMINIMAL_EN = 0. The AXI5 NI read path, write path, completer and
+register block are measured by their unit testbenches, and its port and top
+by the mesh run, which alone reaches them. The coverage files of all runs are
+merged, an annotated copy of every source is written to
+``$(BUILD)/coverage/annotated``, and ``dv/coverage/report.py`` reads the
+merged file and prints the per-file figures and the cover points. The
+uncovered lines and branches of every file are written to
+``$(BUILD)/coverage/report/holes.txt``. Toggle coverage is not measured.
 
 .. code-block:: sh
 
@@ -1557,39 +1550,17 @@ port connections, which carry no coverage points.
 10.3 Results
 ------------
 
-The figures below were measured on a shared machine with 51 runs of
-``make coverage`` (12 unit runs, 24 node runs and 15 AXI5 NI mesh runs, all
-passed), merged by ``make -C dv/coverage report``. They are a partial
-measurement and not a pass of the target. Under the machine's load a
-Verilator build of a 2×2×2 mesh took 10 to 25 minutes, so the remaining runs
-were stopped. The merged runs are these:
+The figures below come from ``make coverage`` in the CI run of a clean clone
+(README, measured results), which passed: 1,213 of 1,213 lines, 840 of 841
+branches and 33 of 33 cover points. Three runs of the node regression are
+left out of the coverage runs by design. err_saturation and node_err_long
+step the error counters through 65,535 errors, and under Verilator
+err_saturation had not ended after nine minutes. reg_simultaneous takes 18
+minutes under Verilator, and w1c_runt_stream hits its one cover point
+(section 10.5). The lowest file is the AXI5 NI write return, whose one missed
+branch is listed in the holes file.
 
-- unit: route_fn_nonmin1, route_fn_nonmin0 and the ten AXI5 NI runs (axird,
-  axiwr, cpl)
-- node: mesh_uniform (three builds), ni_errors (two builds), apb_registers
-  (two builds), flip_corners (two builds), thermal_loop (two builds), stream,
-  temperature, drain_latency, random_init, reset_traffic, reset_first_cycle,
-  source_pause, vc_contention, vc_park, vc_park_deep with NONMINIMAL_EN = 0,
-  node_first_cycle, node_credits and node_reset_traffic
-- AXI5 NI mesh: smoke, burst_types, long_bursts, random_traffic,
-  single_id_reuse (each with the default and the smallest pools where the
-  regression has both), same_id_streams, hazards, fixed_writes, local_errors,
-  memory_errors, registers and backpressure
-
-Not run were the route unit, allocator and sideband unit runs, 13 of the 37
-node runs, 11 of the 26 AXI5 NI mesh runs and the proof behind the exclusion
-of ``c_held_dropped``. Three runs of the node regression are left out of the
-coverage runs by design. err_saturation and node_err_long step the error
-counters through 65,535 errors, and under Verilator err_saturation had not
-ended after nine minutes. reg_simultaneous takes 18 minutes under Verilator,
-and w1c_runt_stream hits its one cover point (section 10.5).
-
-Three files are below 90 %. In sw_axi_pkg.sv and sw_axi_wr_req.sv every hole
-is a return arm of section 10.1. In sw_axi_regs.sv three of the four missed
-branches are return arms, and the fourth is the saturation of an error counter
-at 65,535, which no AXI5 NI test reaches.
-
-.. table:: Line and branch coverage per file (runs of ``make coverage`` listed above)
+.. table:: Line and branch coverage per file (``make coverage`` in the CI run)
 
    =====================  =================  =================  =========  ============
    File                   Lines              Branches           Excluded   Result
@@ -1601,7 +1572,7 @@ at 65,535, which no AXI5 NI test reaches.
    sw_axi_cpl_resp.sv     31/31 100.0 %      41/41 100.0 %      0
    sw_axi_ni.sv           none               none               1          all excluded
    sw_axi_order_chain.sv  18/18 100.0 %      10/10 100.0 %      0
-   sw_axi_pkg.sv          8/8 100.0 %        2/4 50.0 %         0          below 90 %
+   sw_axi_pkg.sv          15/15 100.0 %      3/3 100.0 %        0
    sw_axi_port.sv         42/42 100.0 %      43/43 100.0 %      0
    sw_axi_rd_path.sv      6/6 100.0 %        6/6 100.0 %        0
    sw_axi_rd_pkg.sv       none               none               0          no points
@@ -1609,11 +1580,11 @@ at 65,535, which no AXI5 NI test reaches.
    sw_axi_rd_ret.sv       56/56 100.0 %      61/61 100.0 %      0
    sw_axi_rd_table.sv     6/6 100.0 %        38/38 100.0 %      0
    sw_axi_reg_pkg.sv      none               none               0          no points
-   sw_axi_regs.sv         55/58 94.8 %       32/36 88.9 %       0          below 90 %
+   sw_axi_regs.sv         60/60 100.0 %      36/36 100.0 %      0
    sw_axi_rf.sv           3/3 100.0 %        3/3 100.0 %        0
    sw_axi_wr_path.sv      none               none               0          no points
-   sw_axi_wr_req.sv       48/51 94.1 %       26/29 89.7 %       0          below 90 %
-   sw_axi_wr_ret.sv       41/41 100.0 %      49/50 98.0 %       0
+   sw_axi_wr_req.sv       53/53 100.0 %      29/29 100.0 %      0
+   sw_axi_wr_ret.sv       49/49 100.0 %      53/54 98.1 %       0
    sw_axi_wr_skid.sv      5/5 100.0 %        11/11 100.0 %      0
    sw_axi_wr_stage.sv     44/44 100.0 %      38/38 100.0 %      0
    sw_class_buf.sv        42/42 100.0 %      41/41 100.0 %      0
@@ -1642,7 +1613,7 @@ at 65,535, which no AXI5 NI test reaches.
    sw_temp_filter.sv      1/1 100.0 %        4/4 100.0 %        0
    sw_vc_alloc.sv         20/20 100.0 %      4/4 100.0 %        0
    sw_xbar.sv             9/9 100.0 %        2/2 100.0 %        0
-   Total                  1188/1194 99.5 %   828/838 98.8 %     13
+   Total                  1213/1213 100.0 %  840/841 99.9 %     13
    =====================  =================  =================  =========  ============
 
 10.4 Exclusions
@@ -1669,15 +1640,28 @@ entry matches no point. The exclusions in use are listed below.
                                                  outputs, so the local port never reaches it
    sw_ctrl.sv        Cover ``c_held_dropped``    A held change is recorded only as a move away from the state
                                                  it will meet, so it always differs from that state when due
+   sw_axi_port.sv    Cover ``c_tx_head_waits``   A head is offered only on non-zero ingress space of its class,
+                                                 and the node drives non-zero space only while its TREADY is
+                                                 high, so a head never waits
    ================  ==========================  =============================================================
 
-The last exclusion is backed by a proof. ``dv/coverage/held_dropped.sby`` binds
+The last two exclusions are backed by proofs, which the coverage target runs
+and which fail it when they do not pass. The first of them is this. ``dv/coverage/held_dropped.sby`` binds
 an assertion that a due held change is always applied into sw_ctrl at 8×8×4
 and proves it with abc pdr from reset, with free temperatures and
 configuration and a root strap that keeps its first value. The coverage target
 runs the proof and fails if it does not pass. The same setup finds a trace to
 an applied held change, so the assumptions do not rule it out. The comparison
 of the held change with the state in sw_ctrl is therefore redundant.
+
+``dv/coverage/head_waits.sby`` wires sw_axi_port to sw_ni_ingress as in the
+mesh, with separate resets, free credits, state word and start permission, and
+source beats whose packet lengths lie within 2 to 8 flits. It states the cover
+point's condition as an assertion and proves with abc pdr from reset that it
+never holds. The same proof fails at once on copies where the length
+assumption allows zero or the ingress space does not depend on TREADY, so the
+assertion is not vacuous. The proof covers the default build of the ingress
+(THERMAL_EN = 1).
 
 The files sw_mesh.sv, sw_ni.sv and sw_axi_wr_path.sv carry no coverage
 points, because they hold only instances and plain continuous assignments,
@@ -1695,59 +1679,58 @@ test checks that the bit is set during the stream and clear after it, and that
 ERR_RUNT counts all 200 runts. Because the next runt sets the bit again, this
 test cannot tell whether a set wins over a clear in the same cycle, and that
 rule is checked by reg_simultaneous alone, which the coverage runs leave out.
-The results of the partial measurement of section 10.3 are listed below. A
-point marked missed lies in a file whose tests were not among the merged runs,
-or was not reached by them.
+The AXI5 NI register block's two cover points are reached by its unit
+testbench (``UNIT=axiregs``). The results of the CI run are listed below.
 
-.. table:: Cover points (runs of ``make coverage`` listed in section 10.3)
+.. table:: Cover points (``make coverage`` in the CI run)
 
-   =====================  =================================  ==========
-   File                   Cover point                        Result
-   =====================  =================================  ==========
-   sw_axi_port.sv         ``c_tx_head_waits``                Missed
-   sw_axi_port.sv         ``c_rsp_passes_blocked_req``       Hit
-   sw_axi_port.sv         ``c_all_sources_wait``             Hit
-   sw_axi_port.sv         ``c_request_holds_turn``           Hit
-   sw_axi_rd_req.sv       ``c_hazard_wait``                  Hit
-   sw_axi_rd_req.sv       ``c_error_past_cutter``            Hit
-   sw_axi_rd_req.sv       ``c_wrap_jump``                    Hit
-   sw_axi_rd_req.sv       ``c_tags_exhausted``               Hit
-   sw_axi_rd_ret.sv       ``c_r_pause``                      Hit
-   sw_axi_rd_ret.sv       ``c_r_back_to_back``               Hit
-   sw_axi_rd_ret.sv       ``c_unmatched``                    Hit
-   sw_axi_regs.sv         ``c_w1c_meets_event``              Missed
-   sw_axi_regs.sv         ``c_two_events_one_kind``          Missed
-   sw_class_buf.sv        ``c_vc_full``                      Hit
-   sw_class_buf.sv        ``c_push_and_pop``                 Hit
-   sw_class_buf.sv        ``c_class_full``                   Hit
-   sw_ctrl.sv             ``c_held_applied``                 Hit
-   sw_ctrl.sv             ``c_held_dropped``                 Excluded
-   sw_ctrl.sv             ``c_drain_stall``                  Hit
-   sw_ctrl.sv             ``c_throttle_at_floor_layer``      Hit
-   sw_ctrl.sv             ``c_sample_at_confirm``            Hit
-   sw_input_unit.sv       ``c_full``                         Hit
-   sw_input_unit.sv       ``c_four_heads``                   Hit
-   sw_ni_egress.sv        ``c_class_held``                   Hit
-   sw_ni_egress.sv        ``c_switch_vc``                    Hit
-   sw_ni_egress.sv        ``c_refill_on_take``               Hit
-   sw_ni_egress.sv        ``c_buffer_full``                  Hit
-   sw_ni_ingress.sv       ``c_runt``                         Hit
-   sw_ni_ingress.sv       ``c_cut``                          Hit
-   sw_ni_ingress.sv       ``c_misrouted``                    Hit
-   sw_ni_ingress.sv       ``c_back_to_back``                 Hit
-   sw_ni_ingress.sv       ``c_credit_stall``                 Hit
-   sw_ni_throttle.sv      ``c_throttle_stall``               Missed
-   sw_regs.sv             ``c_refused_thresh``               Hit
-   sw_regs.sv             ``c_w1c_meets_event``              Missed
-   =====================  =================================  ==========
+   =====================  =================================  ========  ==========
+   File                   Cover point                        Count     Result
+   =====================  =================================  ========  ==========
+   sw_axi_port.sv         ``c_tx_head_waits``                0         Excluded
+   sw_axi_port.sv         ``c_rsp_passes_blocked_req``       10        Hit
+   sw_axi_port.sv         ``c_all_sources_wait``             14        Hit
+   sw_axi_port.sv         ``c_request_holds_turn``           29        Hit
+   sw_axi_rd_req.sv       ``c_hazard_wait``                  6086      Hit
+   sw_axi_rd_req.sv       ``c_error_past_cutter``            27        Hit
+   sw_axi_rd_req.sv       ``c_wrap_jump``                    377       Hit
+   sw_axi_rd_req.sv       ``c_tags_exhausted``               83746     Hit
+   sw_axi_rd_ret.sv       ``c_r_pause``                      37479     Hit
+   sw_axi_rd_ret.sv       ``c_r_back_to_back``               787       Hit
+   sw_axi_rd_ret.sv       ``c_unmatched``                    52        Hit
+   sw_axi_regs.sv         ``c_w1c_meets_event``              219       Hit
+   sw_axi_regs.sv         ``c_two_events_one_kind``          32891     Hit
+   sw_class_buf.sv        ``c_vc_full``                      95382     Hit
+   sw_class_buf.sv        ``c_push_and_pop``                 86315     Hit
+   sw_class_buf.sv        ``c_class_full``                   14382     Hit
+   sw_ctrl.sv             ``c_held_applied``                 14        Hit
+   sw_ctrl.sv             ``c_held_dropped``                 0         Excluded
+   sw_ctrl.sv             ``c_drain_stall``                  65        Hit
+   sw_ctrl.sv             ``c_throttle_at_floor_layer``      97        Hit
+   sw_ctrl.sv             ``c_sample_at_confirm``            4         Hit
+   sw_input_unit.sv       ``c_full``                         85561     Hit
+   sw_input_unit.sv       ``c_four_heads``                   13185     Hit
+   sw_ni_egress.sv        ``c_class_held``                   10848     Hit
+   sw_ni_egress.sv        ``c_switch_vc``                    5624      Hit
+   sw_ni_egress.sv        ``c_refill_on_take``               38742     Hit
+   sw_ni_egress.sv        ``c_buffer_full``                  7345      Hit
+   sw_ni_ingress.sv       ``c_runt``                         232       Hit
+   sw_ni_ingress.sv       ``c_cut``                          34        Hit
+   sw_ni_ingress.sv       ``c_misrouted``                    17        Hit
+   sw_ni_ingress.sv       ``c_back_to_back``                 8723      Hit
+   sw_ni_ingress.sv       ``c_credit_stall``                 22343     Hit
+   sw_ni_throttle.sv      ``c_throttle_stall``               15072     Hit
+   sw_regs.sv             ``c_refused_thresh``               2         Hit
+   sw_regs.sv             ``c_w1c_meets_event``              4         Hit
+   =====================  =================================  ========  ==========
 
 10.6 Run time
 -------------
 
 Within the CI run of a clean clone on eight cores, ``make coverage`` took
-about 14 minutes before the AXI5 NI runs were added (section 3). With them it
-has not been timed. On the shared machine of the measurement above, a unit run
-took 1 to 6 minutes, most of it the C++ build, and the Verilator build of the
-AXI5 NI 2×2×2 mesh about 12 minutes. An AXI5 NI mesh run on a finished build
-took 40 to 430 s. Every unit run builds its own model, so the builds set the
-time rather than the runs.
+17 minutes, against 12 minutes before the AXI5 NI mesh run was added. The
+Verilator build of the 2×1×1 AXI5 NI mesh took 2 to 4 minutes on the shared
+machine and runs beside the node's mesh builds, and the backpressure run on
+it takes about 15 s. Every unit run builds its own model, so the builds set
+the time rather than the runs.
+
