@@ -698,6 +698,18 @@ The model checks the following at every step.
   every rule other than the final one moves a transaction forward, so a state
   from which no rule leads on is a deadlock.
 
+IDs, completers and pages are declared as scalarsets, because every rule and
+property treats them alike, and the checker stores one state for all their
+permutations. Free records, tags and tracker entries are wholly undefined,
+and the rules tell them apart only in taking the lowest free one. Every step
+therefore ends by renumbering the live records by age and the held tags by
+their record and part, and by sorting each completer's entries. The free
+records keep their order, so the record taken next holds the same place, and
+any free tag or entry is as good as another. Only states that behave alike
+are merged. This cut the reads run from 1,221,710 to 160,200 states and the
+writes run from 3,902,487 to 517,141. That the renumbering merges only such
+states is argued here, not proved; every copy of section 13.4 still fails.
+
 13.2 Pipeline model
 -------------------
 
@@ -766,8 +778,7 @@ The models fix the following rules.
 The runs of ``make model`` are listed below with their state counts and the
 times of one run of their make targets, with two verifier threads. Every run
 passes and reaches every cover point of its model. The cover of a FIXED
-write is written to hold in the runs without writes. The full message model
-of both directions exceeds the five-minute limit, so reads and writes are
+write is written to hold in the runs without writes. Reads and writes are
 checked in separate runs at the full size, and a mixed run at a reduced size
 checks reads and writes sharing one completer and the fabric.
 
@@ -776,17 +787,47 @@ checks reads and writes sharing one completer and the fabric.
    ==========================  ========================================  =========  ======
    Run                         Size                                      States     Time
    ==========================  ========================================  =========  ======
-   axi_order.reads             Reads only, full size                     1,221,710  40 s
-   axi_order.writes            Writes only, full size                    3,902,487  140 s
-   axi_order.mixed             Both directions, one completer, one ID,   4,078,480  110 s
+   axi_order.reads             Reads only, full size                       160,200  10 s
+   axi_order.writes            Writes only, full size                      517,141  30 s
+   axi_order.mixed             Both directions, one completer, one ID,     649,746  28 s
                                one page, two tags per direction
-   axi_order.few_tags          Reads only, two tags, one tracker entry      74,169  2 s
+   axi_order.few_tags          Reads only, two tags, one tracker entry      29,966  1 s
                                per completer
-   axi_pipeline.base           Three records, two IDs                      256,545  84 s
+   axi_pipeline.base           Three records, two IDs                      256,545  75 s
    ==========================  ========================================  =========  ======
 
-The times depend on the load of the machine. In a second run the states
-were the same and the writes run took 212 s, within the five-minute limit.
+The times depend on the load of the machine.
+
+Longer mixed runs stay out of ``make model`` and have their own targets in
+``dv/murphi``, with three verifier threads and a memory limit of 10 GiB.
+The two runs of ``make -C dv/murphi mixed-large`` keep one completer and one
+page. One has one ID, three tags and four transactions per direction, the
+other two IDs, two tags and three transactions per direction. Both pass and
+reach every cover point. The run of ``make -C dv/murphi mixed-full`` has the
+full size of section 13.1 in both directions and does not complete on the
+project's machine. The table below gives their results.
+
+.. table:: Long mixed runs
+
+   ==========================  ========================================  =============  ======
+   Run                         Size                                      States         Time
+   ==========================  ========================================  =============  ======
+   axi_order.mixed_tags        Both directions, one completer, one ID,       2,702,989  146 s
+                               one page, three tags per direction
+   axi_order.mixed_ids         Both directions, one completer, two IDs,     36,207,772  1333 s
+                               one page, two tags and three
+                               transactions per direction
+   axi_order.mixed_full        Both directions, full size                Not complete
+   ==========================  ========================================  =============  ======
+
+A run with two IDs, two pages and three tags at one completer and three
+transactions per direction had stored 69.6 million states, with 13 million
+waiting and the waiting set still growing, when it was stopped after 47
+minutes. Two completers multiplied the states of the reduced mixed run by
+more than 8.8 in a run that did not finish, and a fourth transaction per
+direction by 2.5. If these factors multiply, the full-size mixed run has more
+than 1.5 billion states, which at about 65 bytes a state and 25,000 states a
+second is more than 90 GiB and 16 hours.
 
 Each copy below changes one rule and must fail with the message given, which
 ``make model`` checks. These are deliberate faults in copies of the models,
@@ -853,10 +894,14 @@ beat interleaving at the memory, and reset. The node's ingress space is the
 shared room of the fabric. Records, tags and tracker entries are taken lowest
 number first. Non-modifiable transactions have one part and modifiable ones
 two. The manager issues at most four transactions per direction in a run
-(three in the mixed run), which reaches record reuse while a successor
-waits. The reads and writes runs do not check the two directions together at
-the full size. The pipeline model abstracts the parts, tags and fabric into
-one answered bit per record.
+(three in the reduced mixed run), which reaches record reuse while a
+successor waits. Because records are renumbered by age, the cover point of a
+reused number asks only that a record waits after more transactions were
+accepted than there are records. The case in which a waiting record took the
+number that its predecessor's predecessor freed is the counterexample of the
+``chain_by_number`` copy. No completed run checks both directions with two
+IDs and two pages, or with two completers. The pipeline model abstracts the
+parts, tags and fabric into one answered bit per record.
 
 13.6 Order chain proof
 ----------------------
