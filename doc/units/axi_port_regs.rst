@@ -138,13 +138,17 @@ option.
 
 The cover points ``c_tx_head_waits``, ``c_rsp_passes_blocked_req``,
 ``c_all_sources_wait``, ``c_request_holds_turn``, ``c_w1c_meets_event`` and
-``c_two_events_one_kind`` mark the cases that the mesh tests must reach.
+``c_two_events_one_kind`` mark the cases that the tests must reach.
 
 7. Verification
 ===============
 
-The units have no testbench of their own. They are exercised by the mesh
-tests of the AXI5 network interface on ``sw_axi_mesh_tb``, which instantiates
-one ``sw_axi_ni`` at every node of ``sw_mesh``. The C header
+The port has no testbench of its own. It is exercised by the mesh tests of
+the AXI5 network interface on ``sw_axi_mesh_tb``, which instantiates one
+``sw_axi_ni`` at every node of ``sw_mesh`` and checks the injection rules
+with assertions on every tile. The register block has a unit testbench
+written from the block datasheet (``make -C dv/unit test UNIT=axiregs``),
+which reaches its two cover points and the saturation of its counters, and
+the mesh tests check it through APB as well. The C header
 ``include/sw_axi_ni_regs.h`` carries the register map of the block datasheet
 (section 9.2).
