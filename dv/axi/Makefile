@@ -168,7 +168,6 @@ sim-run: SIM_SEED = $(R_SEED)
 sim-run: SIM_RANDOM_INIT = 0
 sim-run: SIM_PARAMS = MX=$(call mesh_dim,$(R_MESH),1) MY=$(call mesh_dim,$(R_MESH),2) \
   MZ=$(call mesh_dim,$(R_MESH),3) $(POOL_PARAMS_$(R_POOLS))
-sim-run: POPPY_CACHE = $(BUILD_DIR)/poppy_cache
 sim-run:
 	@rm -rf $(RUN_DIR) && mkdir -p $(RUN_DIR)
 	@$(call flatten_filelist,$(TB_FILELIST),$(SIM_FILELIST))
