@@ -310,10 +310,10 @@ The findings of the design review of the interface are covered as follows.
 ---------------------------------------
 
 The read path, the write path and the completer have unit testbenches in
-``dv/unit`` written by their designers, which their unit datasheets describe.
+``dv/unit`` written with their RTL, which their unit datasheets describe.
 Each of the three has a second testbench, and the register block has one,
 written from the datasheets alone, without the RTL bodies and without the
-designers' testbenches.
+first testbenches.
 
 The read path's second testbench (``sw_axi_rd_ind_tb``, cocotb module
 ``sw_axi_rd_ind_test``) cuts each accepted AR as section 5.1 states and

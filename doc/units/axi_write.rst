@@ -347,8 +347,9 @@ order among the waiting ones, with a random response and BTRACE, and checks
 every packet and B against a Python model of the cutting rules of the
 interface datasheet. The model lists the AXI address of every beat and cuts
 that list into parts, a different formulation from the RTL's part-by-part
-arithmetic, but it was written by the designer of the unit and is no
-independent reference. Every channel is stalled at random unless a test says
+arithmetic, but it was written with the RTL and is no independent reference
+(the interface's verification plan, section 4.4, lists a second testbench
+written from the datasheet). Every channel is stalled at random unless a test says
 otherwise.
 
 .. table:: Unit tests of the write path
