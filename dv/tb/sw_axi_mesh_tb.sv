@@ -416,22 +416,23 @@ module sw_axi_mesh_tb
     localparam int unsigned HdrLenW = 3;
     localparam int unsigned PacketW = 4;
 
-    logic                   tx_valid;
-    logic                   tx_ready;
-    logic                   tx_fire;
-    logic                   tx_start;
-    logic [FLIT_DATA_W-1:0] tx_data;
-    logic [            1:0] tx_kind;
-    logic                   tx_class;
-    logic [    PacketW-1:0] tx_length;
-    logic [    PacketW-1:0] tx_packet_length;
-    logic [    PacketW-1:0] tx_packet_taken;
-    logic                   tx_dest_in_mesh;
-    logic                   tx_open_q;
-    logic [    PacketW-1:0] tx_length_q;
-    logic [    PacketW-1:0] tx_taken_q;
-    logic [    COORD_W-1:0] tx_dest_q;
-    logic [            0:0] tx_user_q;
+    logic                        tx_valid;
+    logic                        tx_ready;
+    logic                        tx_fire;
+    logic                        tx_start;
+    logic      [FLIT_DATA_W-1:0] tx_data;
+    logic      [            1:0] tx_kind;
+    logic                        tx_class;
+    logic      [    PacketW-1:0] tx_length;
+    logic      [    PacketW-1:0] tx_packet_length;
+    logic      [    PacketW-1:0] tx_packet_taken;
+    sw_coord_t                   tx_dest;
+    logic                        tx_dest_in_mesh;
+    logic                        tx_open_q;
+    logic      [    PacketW-1:0] tx_length_q;
+    logic      [    PacketW-1:0] tx_taken_q;
+    logic      [    COORD_W-1:0] tx_dest_q;
+    logic      [            0:0] tx_user_q;
 
     assign tx_valid = mesh_s_axis_tvalid[n];
     assign tx_ready = mesh_s_axis_tready[n];
@@ -451,8 +452,9 @@ module sw_axi_mesh_tb
 
     assign tx_packet_length = tx_open_q ? tx_length_q : tx_length;
     assign tx_packet_taken = tx_open_q ? tx_taken_q : '0;
-    assign tx_dest_in_mesh  = (mesh_s_axis_tdest[n][2:0] < MX) &&
-        (mesh_s_axis_tdest[n][5:3] < MY) && (mesh_s_axis_tdest[n][7:6] < MZ);
+    assign tx_dest = sw_coord_t'(mesh_s_axis_tdest[n]);
+    assign tx_dest_in_mesh = (int'(tx_dest.x) < MX) && (int'(tx_dest.y) < MY) &&
+        (int'(tx_dest.z) < MZ);
 
     always_ff @(posedge clk_i or negedge tile_rst_n) begin
       if (!tile_rst_n) begin
