@@ -3,13 +3,18 @@
 # =============================================================================
 
 # -----------------------------------------------------------------------------
-# Netlist of one node
+# Netlist of one block
 # -----------------------------------------------------------------------------
 # tools/gls_synth.tcl TOP FILE_LIST SDC OUT_DIR THREADS "NAME=VALUE.." LIBS..
 # writes OUT_DIR/TOP.v (flat) and the register record OUT_DIR/registers.rpt.
 GLS_SYNTH   := gatesyn tools/gls_synth.tcl
 GLS_PROBE   := python3 tools/gls_probe.py
 GLS_THREADS ?= 3
+
+# Liberty files of cells $(1) and macros $(2) in the order GLS_SYNTH needs. The
+# first file read sets the time unit, and the macro libraries are in
+# nanoseconds, so they go last.
+gls_libs = $(1) $(2)
 
 # -----------------------------------------------------------------------------
 # Cell models and simulator options

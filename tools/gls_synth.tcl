@@ -1,8 +1,9 @@
 # ============================================================================
-# gls_synth.tcl : netlist of one node for gate-level simulation
+# gls_synth.tcl : flat netlist of one block for gate-level simulation
 # ============================================================================
 # Arguments: top file_list sdc out_dir threads parameters liberty_files...
-# parameters is one word of NAME=VALUE pairs separated by blanks.
+# parameters is one word of NAME=VALUE pairs separated by blanks. Macro
+# liberty files go after the cells', and the macros stay cells of the netlist.
 
 lassign $argv top file_list sdc out_dir threads parameters
 set libs [lrange $argv 6 end]
