@@ -33,7 +33,7 @@ help:
 	@echo "make synth-axi synthesis and timing of the AXI5 network interface"
 	@echo "make pnr      layout unit by unit of the node and the AXI5 NI, summary and equivalence"
 	@echo "make pnr-axi  the same for the AXI5 network interface alone"
-	@echo "make gls      gate-level test and reset from X of the synthesized node"
+	@echo "make gls      gate-level tests and resets from X of the node and AXI5 NI netlists"
 	@echo "make model    Murphi models of the drain barrier and the AXI5 NI ordering"
 	@echo "make mutants  planted-fault runs of the units whose tests pass"
 
