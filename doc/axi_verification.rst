@@ -435,6 +435,117 @@ cycle after them, and a random mix (``make -C dv/unit test UNIT=axiregs``).
 Access phases without a setup phase run apart as ``axi_regs_lone``, which is a
 known issue (section 7).
 
+4.5 Gate-level simulation
+-------------------------
+
+``make gls`` synthesizes the interface at the parameters of the 2x2x2 mesh
+testbench (MX = MY = MZ = 2, NODE_LSB = 40 and the default pools) and runs the
+two checks below against the flat netlist, after the node's own gate-level
+checks (Sternway-NoC Node Verification Plan, section 8). The netlist is
+written under ``build/gls/axi`` and is never committed. The twelve
+register-file macros of the data buffers (``fakeregfile_128x64``) stay cells
+of the netlist, and the build fails unless it holds exactly twelve. The
+macros are simulated by the project's model ``dv/models/fakeregfile_128x64.sv``
+and the standard cells by the PDK's ASAP7 cell models. The netlist runs
+without timing, and every register starts unknown.
+
+The netlist module is renamed ``sw_axi_ni_gate``, and ``dv/gls/sw_axi_ni.sv``
+stands in for the RTL interface with the same parameters and ports. It
+refuses to elaborate at parameters other than those of the build. A
+configuration binds the interfaces of the tiles in ``GATE_TILES`` (tiles 0
+and 7 by default) to the stand-in, and the other six interfaces and all eight
+nodes to the RTL. The testbench and the tests are used unchanged. Tiles 0 and
+7 sit at opposite corners of the mesh, so each netlist interface sends
+requests to and answers requests from RTL interfaces and the other netlist.
+
+The testbench's switches of the matched-response assertions name instances
+inside the RTL interface. For a netlist tile the simulator finds no such
+instance and passes over the switch with a warning. Only unmatched_response
+sets them, so the mesh test below does not depend on them.
+
+The checks are listed below.
+
+.. table:: Gate-level checks of the interface
+
+   =========================  ==============================================================
+   Check                      Passes when
+   =========================  ==============================================================
+   Mesh test                  random_traffic with seed 4, its regression seed, passes with
+                              every check of section 2, and the log shows each netlist
+                              interface bound once
+   Reset from unknown state   The netlist meets every rule below
+                              (``dv/gls/sw_axi_ni_reset_tb.sv``), the simulator exits 0,
+                              and the log holds the pass line and the binding line
+   =========================  ==============================================================
+
+The test's own timeout allows 50,000 cycles, which would take hours at gate
+level, so the mesh run also ends at a cycle limit (``AXI_CYCLE_LIMIT``, 4,000
+cycles of 4 ns by default) and then fails.
+
+The reset testbench drives every valid and select low (AWVALID, WVALID and
+ARVALID of the subordinate port, BVALID and RVALID of the manager port, the
+node egress TVALID, PSEL and PENABLE), every ready high (BREADY and RREADY of
+the subordinate port, AWREADY, WREADY and ARREADY of the manager port, the
+node ingress TREADY), the subordinate AWAKEUP low and the ingress space at
+8 beats per class. Every other input, that is every ID, address, length,
+burst, data, strobe, response and packet beat, and the APB write, address,
+data, strobe and protection, stays unknown throughout.
+
+The clock stays stopped until reset is asserted, because the macro model
+reports an unknown read or write enable at every clock edge and every
+register of the netlist is unknown before reset. One clock period after time
+zero, at least one output of the first group below must be unknown, so a
+known start cannot pass unnoticed. ``rst_ni`` is then asserted between clock
+edges, and the outputs are sampled 1/8 period later, then a quarter period
+after each of eight rising edges in reset. ``rst_ni`` is released on a falling
+edge, and the outputs are sampled a quarter period after each of the next 64
+rising edges. The outputs checked and their rules are listed below.
+
+.. table:: Outputs checked from unknown state
+
+   ======================================================  ==============  ===================
+   Output                                                  In reset        After release
+   ======================================================  ==============  ===================
+   ``s_axi_awready_o``, ``s_axi_wready_o``,                Low             Known
+   ``s_axi_arready_o``
+   ``s_axi_bvalid_o``, ``s_axi_rvalid_o``                  Low             Known
+   ``m_axi_awvalid_o``, ``m_axi_wvalid_o``,                Low             Known
+   ``m_axi_arvalid_o``
+   ``m_axi_bready_o``, ``m_axi_rready_o``                  Low             Known
+   ``node_tx_tvalid_o``, ``node_rx_tready_o``,             Low             Known
+   ``node_rx_class_ready_o`` (both bits)
+   ``pready_o``, ``irq_o``                                 Low             Known
+   ``pslverr_o``, ``m_axi_awakeup_o``                      Known           Known
+   ======================================================  ==============  ===================
+
+Low in reset is the rule of datasheet section 12. Known means neither X nor Z,
+in every one of the 64 samples from the first cycle after the release on
+(``KNOWN_AFTER`` = 0 in the testbench).
+The check reads only the ports, so it holds for any implementation that meets
+the datasheet.
+
+To show that the checks can fail, deliberate test faults were applied to a
+copy of the netlist in ``build/gls``, never to a committed file. They are
+listed below. The mesh fault was run with smoke at seed 1 and one netlist
+interface on tile 0, not with the default selection.
+
+.. table:: Deliberate test faults in the netlist
+
+   =============================================  ================================================
+   Fault                                          Result
+   =============================================  ================================================
+   PREADY driven from ``pwrite_i``                Reset check failed at the reset assertion,
+                                                  PREADY unknown
+   Asynchronous reset of the two read return      Reset check failed at the reset assertion,
+   queue count registers tied off                 RVALID unknown
+   RDATA bit 0 of the subordinate port inverted   Mesh test failed with 8 errors, the first a
+                                                  read of tile 0 with wrong data in byte lane 0
+   =============================================  ================================================
+
+Not covered at gate level: timing, which the layout flow checks (``make
+pnr``), the minimum pools and other mesh sizes, every mesh test other than
+random_traffic, and the tiles other than 0 and 7.
+
 5. Targets
 ==========
 
@@ -512,7 +623,21 @@ named in the tool folder.
                                               end to end 41 and 43 (read,
                                               1 and 3 beats) and 39 and
                                               43 (write)
+   ``make gls``, synthesis of the interface   83,037 cells, 21,977         12 macros
+                                              registers, 12 macros, 16 s
+   ``make gls``, interface reset from         pass, 18 outputs, 73         pass
+   unknown state                              samples, 1 s
+   ``make gls``, random_traffic seed 4,       pass, 117 reads and 75       pass
+   netlist interfaces on tiles 0 and 7        writes answered in 797
+                                              cycles, 655 s
    =========================================  ===========================  ==========
+
+The gate-level figures come from one run of the whole ``make gls`` target,
+which passed in 15 min 26 s under a load average of 35 to 50 on the shared
+machine. The mesh run answered the same 117 reads and 75 writes with 344
+memory requests, and ended in the same cycle, as the all-RTL run of the same
+test and seed (``make -C dv/axi TEST=random_traffic SEED=4``, 86 s). In an
+earlier run under less load, the same gate-level mesh run took 283 s.
 
 Line and branch coverage of the interface is measured by ``make coverage``
 over the unit testbenches of the read path, write path, completer and
@@ -565,6 +690,12 @@ The weaknesses below are known.
   unit testbenches. What the 2x2x2 mesh regression itself reaches in the read
   path, write path, completer and register block is not measured.
 * The throughput targets are measured at one seed and one pair of tiles.
+* The gate-level reset check runs no clock edge before reset is asserted
+  (section 4.5), so the netlist is not clocked while its state is unknown.
+* The gate-level mesh test relies on the simulator passing over the
+  testbench's assertion switches that name instances inside the RTL
+  interface. A simulator that refuses such names would need those switches
+  left out for netlist tiles.
 
 8. Open questions on the datasheet
 ==================================

@@ -1182,6 +1182,15 @@ the two checks below against the netlist. The netlist is written under
 ``build/gls`` and is never committed. It is simulated with the PDK's ASAP7
 cell models and without timing, and every register starts unknown.
 
+The same target then synthesizes the AXI5 network interface with its
+register-file macros and runs a mesh test and a reset check against that
+netlist, as the Sternway-NoC AXI5 Network Interface Verification plan
+describes (section 4.5). The four checks run in the order node reset, node
+mesh test, interface reset and interface mesh test. Each runs even when one
+before it has failed, and the target fails if any of them fails or cannot
+run, for example on a failed synthesis. ``make -C dv/gls node`` and ``make -C
+dv/gls axi`` run the checks of one netlist.
+
 The netlist module is renamed ``sw_node_gate``. ``dv/gls/sw_node.sv`` stands
 in for the RTL node with the same parameters and ports and instantiates it,
 so the mesh RTL and the mesh testbench are used unchanged. A configuration
@@ -1219,21 +1228,23 @@ address and data, and every link field other than the valid stay unknown
 throughout. The sideband inputs are held at zero, as at the edge of the mesh.
 
 The results below were measured with ``make gls`` on the shared machine,
-with three synthesis threads and a load average of 12 to 20 on eight cores.
-The whole target took 7 min 0 s.
+with three synthesis threads and a load average of 35 to 50 on eight cores.
+The whole target, with the two checks of the AXI5 network interface, took
+15 min 26 s and passed. The interface's own figures are in its verification
+plan (section 6).
 
 .. table:: Gate-level results
 
    ==========================  ==========================================  ============
    Step                        Result                                      Wall time
    ==========================  ==========================================  ============
-   Synthesis of the node       194,923 cells                               29 s
-   Reset from unknown state    Pass                                        6 s
-   Mesh test, nodes 0 and 7    Pass, 320 packets in 458 cycles             380 s
+   Synthesis of the node       208,440 cells, 53,202 registers             19 s
+   Reset from unknown state    Pass                                        3 s
+   Mesh test, nodes 0 and 7    Pass, 320 packets in 442 cycles             229 s
    ==========================  ==========================================  ============
 
-In an earlier run on the same RTL, the mesh test ended in the same cycle and
-with the same 461 head hops as the all-RTL run of the same seed. Under a load
+In an earlier run, on the RTL of that time, the mesh test ended in the same
+cycle and with the same 461 head hops as the all-RTL run of the same seed. Under a load
 average of about 35 the RTL mesh simulated
 64 to 166 cycles a second, one netlist node among RTL nodes about 3.6, and two
 1.3 to 1.7. A mesh of eight netlist nodes grew to 8 GB of memory and was
