@@ -246,9 +246,19 @@ module sw_ni_ingress
     endcase
   end
 
-  // Gate with the reset itself so that nothing is accepted during reset and
-  // the first cycle after it can already take a beat.
-  assign s_axis_tready_o = rst_ni && ready;
+  // TREADY waits for a flag set at the first edge out of reset. The reset net
+  // feeds only the asynchronous reset of flops, never logic.
+  logic awake_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      awake_q <= 1'b0;
+    end else begin
+      awake_q <= 1'b1;
+    end
+  end
+
+  assign s_axis_tready_o = awake_q && ready;
 
   // Throttle charge
   assign charge_o        = keep;
@@ -335,11 +345,7 @@ module sw_ni_ingress
       outstanding_q <= '0;
     end else begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        if (spend[v] && !refund[v]) begin
-          outstanding_q[v] <= outstanding_q[v] + CREDIT_W'(1);
-        end else if (refund[v] && !spend[v]) begin
-          outstanding_q[v] <= outstanding_q[v] - CREDIT_W'(1);
-        end
+        outstanding_q[v] <= outstanding_q[v] + CREDIT_W'(spend[v]) - CREDIT_W'(refund[v]);
       end
     end
   end
@@ -450,6 +456,8 @@ module sw_ni_ingress
   `SW_ASSERT(a_flit_vc_in_range, inj_flit_o.valid |-> int'(inj_flit_o.vc) < NUM_VCS)
   `SW_ASSERT_KNOWN(a_flit_valid_known, inj_flit_o.valid)
   `SW_ASSERT_KNOWN(a_tready_known, s_axis_tready_o)
+  `SW_ASSERT(a_tready_in_reset, !rst_ni |-> !s_axis_tready_o, clk_i, 1'b1)
+  `SW_ASSERT(a_tready_first_cycle, rst_ni && !$past(rst_ni) |-> !s_axis_tready_o, clk_i, 1'b1)
 
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_credit_check
     `SW_ASSERT(a_outstanding_range, int'(outstanding_q[v]) <= VC_DEPTH)
@@ -461,6 +469,7 @@ module sw_ni_ingress
     `SW_ASSERT(a_space_range, int'(space_o[c]) <= VC_DEPTH)
     `SW_ASSERT(a_space_closed, !space_open |-> space_o[c] == '0)
     `SW_ASSERT(a_space_in_reset, !rst_ni |-> space_o[c] == '0, clk_i, 1'b1)
+    `SW_ASSERT(a_space_first_cycle, rst_ni && !$past(rst_ni) |-> space_o[c] == '0, clk_i, 1'b1)
   end
 
 `ifndef SYNTHESIS
