@@ -143,8 +143,10 @@ module sw_axi_regs
   // --------------------------------------------------------------------------
   logic write;
 
-  // The error flag of the setup phase blocks the write, and an access that no
-  // setup phase preceded is ignored.
+  // The error flag of the setup phase blocks the write. An access phase that
+  // no setup phase preceded completes with PSLVERR low and PRDATA zero and
+  // writes nothing, because both outputs come from flops loaded in the setup
+  // phase and the block cannot flag it without a path from PENABLE.
   assign write = access && pwrite_i && setup_seen_q && !pslverr_q;
 
   // --------------------------------------------------------------------------
@@ -171,11 +173,14 @@ module sw_axi_regs
     return bit_index;
   endfunction
 
+  // Each kind counts its own matches, so no status index is ever out of range
   always_comb begin
     events = '0;
-    for (int r = 0; r < NUM_REPORTS; r++) begin
-      if (report[r].valid && report[r].kind != ERR_NONE) begin
-        events[status_bit(report[r].kind)] = events[status_bit(report[r].kind)] + 3'd1;
+    for (int k = 0; k < NI_ERR_COUNT; k++) begin
+      for (int r = 0; r < NUM_REPORTS; r++) begin
+        if (report[r].valid && report[r].kind != ERR_NONE && status_bit(report[r].kind) == k) begin
+          events[k] = events[k] + 3'd1;
+        end
       end
     end
   end
@@ -261,9 +266,19 @@ module sw_axi_regs
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
-  // PREADY follows the reset net so that it is low for exactly the time the
-  // block is in reset and high in the first cycle out of it.
-  assign pready_o  = rst_ni;
+  // PREADY waits for a flag set at the first edge out of reset. The reset net
+  // feeds only the asynchronous reset of flops, never logic.
+  logic awake_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      awake_q <= 1'b0;
+    end else begin
+      awake_q <= 1'b1;
+    end
+  end
+
+  assign pready_o  = awake_q;
   assign prdata_o  = prdata_q;
   assign pslverr_o = pslverr_q;
   assign irq_o     = irq_q;
@@ -274,13 +289,18 @@ module sw_axi_regs
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
-  `SW_ASSUME(m_apb_enable_after_setup, psel_i && penable_i |-> $past(psel_i && !penable_i))
   `SW_ASSUME(m_apb_access_follows_setup, psel_i && !penable_i |=> psel_i && penable_i)
   `SW_ASSUME(m_apb_stable, psel_i && !penable_i |=> $stable({paddr_i, pwrite_i, pwdata_i, pstrb_i}))
   `SW_ASSUME(m_apb_known, !$isunknown({psel_i, penable_i}))
 
   `SW_ASSERT(a_irq_level, irq_o == |(err_status_q & irq_enable_q))
   `SW_ASSERT(a_pslverr_in_access, pslverr_o |-> psel_i && penable_i)
+  `SW_ASSERT(a_lone_access_quiet, access && !setup_seen_q |-> !pslverr_o && prdata_o == '0)
+  `SW_ASSERT(a_lone_access_no_write, access && !setup_seen_q |=> $stable(irq_enable_q))
+  `SW_ASSERT(a_pready_in_reset, !rst_ni |-> !pready_o, clk_i, 1'b1)
+  `SW_ASSERT(a_pready_first_cycle, rst_ni && !$past(rst_ni) |-> !pready_o, clk_i, 1'b1)
+  `SW_ASSERT(a_pready_after_first, rst_ni && $past(rst_ni) |-> pready_o, clk_i, 1'b1)
+  `SW_ASSERT_KNOWN(a_pready_known, pready_o)
   `SW_ASSERT(a_event_sets_status, |err_event |=> |err_status_q)
   `SW_ASSERT(a_count_saturates, $past(count_q[NI_ERR_UNMATCHED])
                                 == COUNT_MAX |-> count_q[NI_ERR_UNMATCHED] == COUNT_MAX)

@@ -161,9 +161,8 @@ FILES_axiregs   := $(AXI_REGS_FILES)
 
 # Test cases that fail against the specification and stay in as known issues,
 # each listed with its reason in the unit test section of the documentation.
-# Entries are run/case. axi_regs_lone drives APB access phases without a
-# setup phase, which the AXI5 NI datasheet (section 9.1) says are ignored but
-# the register block's APB assumption reports as a failure.
+# Entries are run/case. axi_regs_lone checks that PREADY is high in the first
+# cycle out of reset, which the AXI5 NI datasheet (section 9.1) has low.
 KNOWN_ISSUES ?= axi_regs_lone
 
 # test_wr_chain sweeps a same-ID AW over the cycles around the B handshake of
