@@ -8,9 +8,13 @@
 lint_off -rule UNUSEDPARAM -file "*/sw_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/sw_pkg.sv"
 
-// The assertion macros sample the asynchronous reset in disable iff, which
-// the linter reports as a reset used both ways
-lint_off -rule SYNCASYNCNET
+// The assertion macros sample the reset in disable iff, and the reset checks
+// read it in their properties, so the linter reports each reset net as
+// flopped both ways. It names the net where it is declared, not the macro,
+// so the waiver is limited to the reset nets: every rst_ni and the mesh's
+// synchronizer chain. Note that it also hides a reset net read as data.
+lint_off -rule SYNCASYNCNET -file "*" -match "*async: 'rst_ni'"
+lint_off -rule SYNCASYNCNET -file "*/sw_reset_sync.sv"
 
 // ----------------------------------------------------------------------------
 // AXI5 network interface
