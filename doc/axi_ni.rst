@@ -445,12 +445,22 @@ reset.
 9.1 Access
 ----------
 
-The register block is an APB4 completer with zero wait states and the
-conventions of the node's register block. PREADY is high whenever the
-interface is out of reset. The address is decoded in the setup phase, so a
-read returns the register value of the setup cycle, and PRDATA and PSLVERR are
-valid in the access phase. An access phase that follows no setup phase is
-ignored. PPROT and address bits 1:0 are ignored.
+The register block is an APB4 completer with the conventions of the node's
+register block. PREADY is driven from a register that is reset low, so it is
+low in reset and in the first cycle out of reset, and high in every later
+cycle. The first cycle out of reset is the cycle that ends with the first
+rising edge at which ``rst_ni`` is high. A transfer whose setup phase falls in
+the first cycle out of reset or later completes with zero wait states. The
+address is decoded in the setup phase, so a read returns the register value of
+the setup cycle, and PRDATA and PSLVERR are valid in the access phase. PPROT
+and address bits 1:0 are ignored.
+
+An access phase that follows no setup phase is ignored. This is a cycle with
+PSEL and PENABLE high in which the cycle before was not a setup phase seen by
+the block, for example a setup phase in reset or a further cycle of an access
+phase held after it completed. No register is read or written, PRDATA is zero
+and PSLVERR is low. It completes like any access phase, in the same cycle when
+PREADY is high, or in the second cycle out of reset when it falls in the first.
 
 PSLVERR is raised, and the access has no effect, for an unmapped address, a
 write to a read-only register, and a write with any PSTRB bit low. Reads of
@@ -644,7 +654,8 @@ reset alone would lose responses that other tiles wait for. While rst_ni is
 low no port accepts a transfer: every ready and valid output is low, PREADY is
 low and irq_o is low. All records, tags, tracker entries, buffered data and
 register contents are lost. After reset every pool is free and every register
-holds its reset value of zero.
+holds its reset value of zero. PREADY stays low in the first cycle out of
+reset (section 9.1).
 
 A reset in mid-traffic can leave part of a write in the tile memory: the
 parts that reached it before the reset stay written, and no B is given for

@@ -490,10 +490,11 @@ named in the tool folder.
                                               31 mesh runs, all passed
    ``make -C dv/unit test UNIT=cplind``       16 cases passed on the       all pass
                                               simulator and on Verilator
-   ``make -C dv/unit test UNIT=axiregs``      12 cases of axi_regs         all pass
-                                              passed, axi_regs_lone fails
-                                              on the APB assumption
-                                              (known issue)
+   ``make -C dv/unit test UNIT=axiregs``      All 13 cases fail, each      all pass
+                                              only on the check that
+                                              PREADY is high in the first
+                                              cycle out of reset (known
+                                              issue)
    ``make -C dv/unit test UNIT=axirdind``     21 cases passed on the       all pass
                                               simulator and on Verilator
    ``make -C dv/unit test UNIT=axiwrind``     35 cases passed              all pass
@@ -538,11 +539,14 @@ The runs below fail and stay in as known issues of their makefiles.
   sweep no longer sees the two meet. The cause of that cycle
   has not been traced. The same-cycle release of the chain is still met in
   the axi_wr_small run and proved by the order chain's proof.
-* axi_regs_lone (``dv/unit``): an APB access phase without a setup phase is
-  ignored by the register block, as datasheet section 9.1 says, but the
-  block's APB assumption (``m_apb_enable_after_setup``) reports it as a
-  failure in simulation, as the node's register block does. The datasheet or
-  the assumption must change.
+* axi_regs and axi_regs_lone (``dv/unit``): the register block's testbench
+  checks that PREADY is high in every cycle out of reset, while datasheet
+  section 9.1 has it low in the first cycle out of reset. Every case fails on
+  that check alone, once for each reset it applies. With the check changed to
+  expect PREADY low in that cycle, in a scratch copy of the testbench, all 13
+  cases passed, the access phases without a setup phase among them. Only
+  axi_regs_lone is in the unit makefile's list, so axi_regs fails the unit
+  regression until the testbench follows the datasheet.
 
 The weaknesses below are known.
 

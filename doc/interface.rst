@@ -452,7 +452,8 @@ accepted in cycle t is stamped with, and free is the free count of section 3.2
 over the flits that the NI has sent to its router's local input and not yet
 had credited back. The space is therefore zero in reset, while a packet is in
 progress or being dropped, while the throttle holds packet starts (section 9),
-and while the NI holds a beat that has no credit.
+while the NI holds a beat that has no credit, and in the first cycle out of
+reset.
 
 The space changes as follows.
 
@@ -511,7 +512,8 @@ held in the egress keeps its set's idle flag low, as a paused source does.
 7. APB port
 ===========
 
-The register block is an APB4 slave with zero wait states.
+The register block is an APB4 slave. It has zero wait states from the second
+cycle out of reset (section 11).
 
 .. table:: APB signals
 
@@ -526,7 +528,7 @@ The register block is an APB4 slave with zero wait states.
    pstrb_i    4      in         Write strobes, must be all ones
    pprot_i    3      in         Ignored
    prdata_o   32     out        Read data, valid in the access phase
-   pready_o   1      out        High whenever the node is out of reset
+   pready_o   1      out        Low in reset and in the first cycle out of reset
    pslverr_o  1      out        Error, valid in the access phase
    =========  =====  =========  ==================================================
 
@@ -535,7 +537,18 @@ write to a read-only register outside the inactive controller registers
 (section 10), a write with any PSTRB bit low, and a refused
 write (section 10). Reads of unmapped addresses return zero. The address is
 decoded in the setup phase, so a read returns the register value of the setup
-cycle. An access phase that follows no setup phase is ignored.
+cycle.
+
+PREADY is high in every cycle from the second cycle out of reset on. A
+transfer whose setup phase falls in the first cycle out of reset or later
+therefore completes in its first access cycle.
+
+An access phase that follows no setup phase is ignored. This is a cycle with
+PSEL and PENABLE high in which the cycle before was not a setup phase seen by
+the block, for example a setup phase in reset or a further cycle of an access
+phase held after it completed. No register is read or written, PRDATA is zero
+and PSLVERR is low. It completes like any access phase, in the same cycle when
+PREADY is high, or in the second cycle out of reset when it falls in the first.
 
 8. Sideband and thermal regulation
 ==================================
@@ -724,10 +737,26 @@ reset synchronizer, so nodes leave reset together on the second rising edge
 of ``clk_i`` after ``rst_ni`` rises. The whole fabric is one reset domain.
 During reset TREADY, PREADY, TVALID and every link and credit valid are low,
 the ingress space is zero, and all packets, credits and controller state are
-lost. After reset no flit is outstanding, the space of each class is eight, and
-every port accepts a transfer in its first cycle out of reset. The reset state word is Tr_B with L_th = MZ, epoch 0, drained set,
+lost. The reset state word is Tr_B with L_th = MZ, epoch 0, drained set,
 throttle clear, T_L = 0x3FF and a floor of 64, so both epoch sets count as
 drained.
+
+Cycles out of reset are counted from the release of the node's own reset.
+The first cycle out of reset is the cycle that ends with the first rising edge
+at which that reset is high. In ``sw_mesh`` this is the cycle that ends with
+the third rising edge of ``clk_i`` after ``rst_ni`` rises.
+
+TREADY and PREADY are driven from registers that are reset low, so both stay
+low and the ingress space stays zero in the first cycle out of reset. Both can
+first be high in the second cycle out of reset. A beat offered in the first
+cycle is therefore accepted in the second at the earliest. An APB access phase
+in the first cycle completes in the second and is ignored, because its setup
+phase fell in reset (section 7). An APB transfer whose setup phase is in the
+first cycle completes in the second without a wait state.
+
+After reset no flit is outstanding, and from the second cycle out of reset the
+space of each class is eight. The router's link inputs have no ready and take
+a flit in the first cycle out of reset.
 
 12. Reference mesh
 ==================

@@ -78,8 +78,11 @@ completer's register ANDed with the reset net.
 The block follows the APB conventions of the node's register block. In the
 setup phase it decodes the address, forms the read data and the error flag,
 and registers both, so PRDATA and PSLVERR are valid in the access phase with
-no wait state. PREADY is the reset net. A write takes effect in the access
-phase when a setup phase preceded it and its error flag is clear.
+no wait state. PREADY is a flag register that is reset low and set at the
+first rising edge out of reset, so it is low in the first cycle after reset. A
+write takes effect in the access phase when a setup phase preceded it and its
+error flag is clear. An access phase without a setup phase completes with
+PRDATA zero and PSLVERR low and writes nothing.
 
 Every error report is an ``sw_axi_err_t`` with a valid bit. The reports are
 counted per kind in each cycle (up to four at once), and each counter adds the
@@ -130,6 +133,14 @@ option.
    a_first_held              sw_axi_regs  A held capture does not change
    a_first_with_status       sw_axi_regs  A held capture implies a set status bit
    a_refused_no_effect       sw_axi_regs  A refused access leaves IRQ_ENABLE alone
+   a_lone_access_quiet       sw_axi_regs  An access phase without a setup phase gives
+                                          PSLVERR low and PRDATA zero
+   a_lone_access_no_write    sw_axi_regs  An access phase without a setup phase leaves
+                                          IRQ_ENABLE alone
+   a_pready_in_reset         sw_axi_regs  PREADY low in reset
+   a_pready_first_cycle      sw_axi_regs  PREADY low in the first cycle out of reset
+   a_pready_after_first      sw_axi_regs  PREADY high from the second cycle out of reset
+   a_pready_known            sw_axi_regs  PREADY known outside reset
    a_handshakes_known        sw_axi_ni    Every valid and ready output known outside
                                           reset
    a_manager_aw_unique and   sw_axi_ni    AWIDUNQ and ARIDUNQ high with their valids

@@ -58,9 +58,10 @@ being dropped never wait for credits or tokens.
    =======  =================================================  =====================================
 
 The beat register is free when it is empty or when its flit moves on in the
-same cycle, which needs the sending rule to allow a flit on the packet's VC. TREADY is also gated by
-``rst_ni`` itself, so no beat is taken during reset and one can be taken in
-the first cycle after it.
+same cycle, which needs the sending rule to allow a flit on the packet's VC.
+TREADY is also gated by a flag register that is reset low and set at the first
+rising edge out of reset, so no beat is taken during reset or in the first
+cycle after it. The reset net itself feeds no logic.
 
 2.2 Packetizing and errors
 --------------------------

@@ -41,7 +41,7 @@ the node. Its ports are listed below.
    pstrb_i                 in   [3:0]               APB write strobes
    pprot_i                 in   [2:0]               APB protection, ignored
    prdata_o                out  [31:0]              APB read data (registered)
-   pready_o                out  logic               APB ready, equal to rst_ni
+   pready_o                out  logic               APB ready (registered)
    pslverr_o               out  logic               APB error (registered)
    state_i                 in   sw_state_word_t     State word received by the sideband node
    ni_epoch_i              in   logic               Epoch adopted by the NI
@@ -64,14 +64,17 @@ controller.
 1.2 APB timing
 --------------
 
-The slave has no wait states. PREADY is the node reset itself, so it is low
-exactly while the node is in reset and high from the first cycle after it.
+PREADY is a flag register that is reset low and set at the first rising edge
+out of reset, so it is low in reset and in the first cycle after it, and high
+from then on. The slave has no other wait state.
 Address decoding and the write checks run in the setup phase, and their
 results are registered. PRDATA and PSLVERR are therefore flop outputs that are
 valid in the access phase. A read returns the register value of the setup
 cycle. A write takes effect at the end of the access cycle, so a read or write
 in the next transfer sees it. An access phase that no setup phase preceded is
-a protocol error and has no effect.
+a protocol error. It completes when PREADY is high, with PRDATA zero and
+PSLVERR low, and writes nothing, because the flops behind both outputs are
+loaded only in a setup phase.
 
 1.3 Register behavior
 ---------------------
@@ -215,7 +218,6 @@ assumptions constrain the inputs and are checked as assertions in simulation.
    ===========================  ========  =====================================================================
    Name                         Unit      Property
    ===========================  ========  =====================================================================
-   m_apb_enable_after_setup     sw_regs   An access phase follows a setup phase (assumption)
    m_apb_access_follows_setup   sw_regs   A setup phase is followed by an access phase (assumption)
    m_apb_stable                 sw_regs   Address, direction, data and strobes hold into the access phase
                                           (assumption)
@@ -224,6 +226,14 @@ assumptions constrain the inputs and are checked as assertions in simulation.
    a_thresholds_ordered         sw_regs   T_S < T_L at all times, likewise a nonzero period and floor
    a_cfg_fixed_off_root         sw_regs   The configuration keeps its reset value outside an active controller
    a_refused_no_effect          sw_regs   A failed access changes no configuration or enable bit
+   a_lone_access_quiet          sw_regs   An access phase without a setup phase gives PSLVERR low and PRDATA
+                                          zero
+   a_lone_access_no_write       sw_regs   An access phase without a setup phase changes no configuration or
+                                          enable bit
+   a_pready_in_reset            sw_regs   PREADY is low in reset
+   a_pready_first_cycle         sw_regs   PREADY is low in the first cycle out of reset
+   a_pready_after_first         sw_regs   PREADY is high from the second cycle out of reset
+   a_pready_known               sw_regs   PREADY is known outside reset
    a_one_change_in_flight       sw_ctrl   A routing change happens only while drained is high
    a_drained_rise               sw_ctrl   Drained rises only after the old set's reduced flag was high
    a_no_stale_idle              sw_ctrl   The old set's reduced flag is low for D + 2 cycles after a flip
