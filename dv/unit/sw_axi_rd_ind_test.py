@@ -867,6 +867,11 @@ async def hazard_case(bench, first, second, conflict, other=None):
         if other is not None:
             bench.check.check(other.accept_cycle is None,
                               "%r accepted behind a held hazard" % other)
+    elif len(first.cuts) >= TAGS:
+        # Every tag holds data of the held read, so the second waits for a tag
+        await bench.cycles(40)
+        bench.check.check(second.first_request is None, "%r took a tag while every tag "
+                          "held data of %r" % (second, first))
     else:
         await bench.wait_for(lambda: second.first_request is not None, 60,
                              "%r to leave while %r is held" % (second, first))
