@@ -102,9 +102,17 @@ DEFINES_axi_rd_unmatched := SW_AXI_ALLOW_UNMATCHED
 RUNS_axirdind := \
   axirdind_default:axirdind:sw_axi_rd_ind_tb:test_rdind:MX=4+MY=3+MZ=2+NODE_LSB=40+RD_RECORDS=16+RD_TAGS=32 \
   axirdind_small:axirdind:sw_axi_rd_ind_tb:test_rdind:MX=3+MY=4+MZ=3+NODE_LSB=16+RD_RECORDS=2+RD_TAGS=2 \
-  axirdind_unmatched:axirdind:sw_axi_rd_ind_tb:test_rdunm:MX=4+MY=3+MZ=2+NODE_LSB=40+RD_RECORDS=16+RD_TAGS=32
+  axirdind_unmatched:axirdind:sw_axi_rd_ind_tb:test_rdunm:MX=4+MY=3+MZ=2+NODE_LSB=40+RD_RECORDS=16+RD_TAGS=32 \
+  axirdind_default_s2:axirdind:sw_axi_rd_ind_tb:test_rdind:MX=4+MY=3+MZ=2+NODE_LSB=40+RD_RECORDS=16+RD_TAGS=32 \
+  axirdind_default_s3:axirdind:sw_axi_rd_ind_tb:test_rdind:MX=4+MY=3+MZ=2+NODE_LSB=40+RD_RECORDS=16+RD_TAGS=32 \
+  axirdind_small_s2:axirdind:sw_axi_rd_ind_tb:test_rdind:MX=3+MY=4+MZ=3+NODE_LSB=16+RD_RECORDS=2+RD_TAGS=2 \
+  axirdind_small_s3:axirdind:sw_axi_rd_ind_tb:test_rdind:MX=3+MY=4+MZ=3+NODE_LSB=16+RD_RECORDS=2+RD_TAGS=2 \
+  axirdind_unmatched_s2:axirdind:sw_axi_rd_ind_tb:test_rdunm:MX=4+MY=3+MZ=2+NODE_LSB=40+RD_RECORDS=16+RD_TAGS=32 \
+  axirdind_unmatched_s3:axirdind:sw_axi_rd_ind_tb:test_rdunm:MX=4+MY=3+MZ=2+NODE_LSB=40+RD_RECORDS=16+RD_TAGS=32
 
-DEFINES_axirdind_unmatched := SW_AXI_ALLOW_UNMATCHED
+DEFINES_axirdind_unmatched    := SW_AXI_ALLOW_UNMATCHED
+DEFINES_axirdind_unmatched_s2 := SW_AXI_ALLOW_UNMATCHED
+DEFINES_axirdind_unmatched_s3 := SW_AXI_ALLOW_UNMATCHED
 
 RUNS_axiwr := \
   axi_wr_default:axiwr:sw_axi_wr_tb:test_wr: \
@@ -118,7 +126,13 @@ RUNS_axiwr := \
 RUNS_axiwrind := \
   axiwrind_default:axiwrind:sw_axi_wr_ind_tb:test_wrind:MX=5+MY=3+MZ=2+WR_RECORDS=16+WR_TAGS=32 \
   axiwrind_min:axiwrind:sw_axi_wr_ind_tb:test_wrind:MX=3+MY=2+MZ=1+NODE_LSB=12+WR_RECORDS=2+WR_TAGS=2 \
-  axiwrind_drop:axiwrind:sw_axi_wr_ind_tb:test_wrindrop:MX=4+MY=4+MZ=2+WR_RECORDS=4+WR_TAGS=4+ALLOW_UNMATCHED=1
+  axiwrind_drop:axiwrind:sw_axi_wr_ind_tb:test_wrindrop:MX=4+MY=4+MZ=2+WR_RECORDS=4+WR_TAGS=4+ALLOW_UNMATCHED=1 \
+  axiwrind_default_s2:axiwrind:sw_axi_wr_ind_tb:test_wrind:MX=5+MY=3+MZ=2+WR_RECORDS=16+WR_TAGS=32 \
+  axiwrind_default_s3:axiwrind:sw_axi_wr_ind_tb:test_wrind:MX=5+MY=3+MZ=2+WR_RECORDS=16+WR_TAGS=32 \
+  axiwrind_min_s2:axiwrind:sw_axi_wr_ind_tb:test_wrind:MX=3+MY=2+MZ=1+NODE_LSB=12+WR_RECORDS=2+WR_TAGS=2 \
+  axiwrind_min_s3:axiwrind:sw_axi_wr_ind_tb:test_wrind:MX=3+MY=2+MZ=1+NODE_LSB=12+WR_RECORDS=2+WR_TAGS=2 \
+  axiwrind_drop_s2:axiwrind:sw_axi_wr_ind_tb:test_wrindrop:MX=4+MY=4+MZ=2+WR_RECORDS=4+WR_TAGS=4+ALLOW_UNMATCHED=1 \
+  axiwrind_drop_s3:axiwrind:sw_axi_wr_ind_tb:test_wrindrop:MX=4+MY=4+MZ=2+WR_RECORDS=4+WR_TAGS=4+ALLOW_UNMATCHED=1
 
 RUNS_cpl := \
   cpl_e16:cpl:sw_axi_cpl_tb:test_cpl:CPL_ENTRIES=16 \
@@ -126,7 +140,11 @@ RUNS_cpl := \
 
 RUNS_cplind := \
   cplind_e16:cplind:sw_axi_cpl_ind_tb:test_cplind:CPL_ENTRIES=16 \
-  cplind_e4:cplind:sw_axi_cpl_ind_tb:test_cplind:CPL_ENTRIES=4
+  cplind_e4:cplind:sw_axi_cpl_ind_tb:test_cplind:CPL_ENTRIES=4 \
+  cplind_e16_s2:cplind:sw_axi_cpl_ind_tb:test_cplind:CPL_ENTRIES=16 \
+  cplind_e16_s3:cplind:sw_axi_cpl_ind_tb:test_cplind:CPL_ENTRIES=16 \
+  cplind_e4_s2:cplind:sw_axi_cpl_ind_tb:test_cplind:CPL_ENTRIES=4 \
+  cplind_e4_s3:cplind:sw_axi_cpl_ind_tb:test_cplind:CPL_ENTRIES=4
 
 AXI_REGS_FILES := \
   rtl/sw_pkg.sv \
@@ -136,7 +154,15 @@ AXI_REGS_FILES := \
 
 RUNS_axiregs := \
   axi_regs:axiregs:sw_axi_regs_tb:test_regs: \
-  axi_regs_lone:axiregs:sw_axi_regs_tb:test_lone:
+  axi_regs_lone:axiregs:sw_axi_regs_tb:test_lone: \
+  axi_regs_s2:axiregs:sw_axi_regs_tb:test_regs: \
+  axi_regs_s3:axiregs:sw_axi_regs_tb:test_regs: \
+  axi_regs_lone_s2:axiregs:sw_axi_regs_tb:test_lone: \
+  axi_regs_lone_s3:axiregs:sw_axi_regs_tb:test_lone:
+
+# Extra seeds of the second testbenches: a run named *_s2 or *_s3 takes seed
+# 2 or 3 whatever SEED is
+run_seed = $(or $(patsubst s%,%,$(filter s2 s3,$(lastword $(subst _, ,$(1))))),$(SEED))
 
 MODULE_route    := test_route_unit
 MODULE_alloc    := test_allocators
@@ -165,6 +191,7 @@ FILES_axiregs   := $(AXI_REGS_FILES)
 # setup phase, which the AXI5 NI datasheet (section 9.1) says are ignored but
 # the register block's APB assumption reports as a failure.
 KNOWN_ISSUES ?= axi_regs_lone
+KNOWN_ISSUES += axi_regs_lone_s2 axi_regs_lone_s3
 
 # test_wr_chain sweeps a same-ID AW over the cycles around the B handshake of
 # the write before, and no longer sees the two meet: an AW taken in the cycle
@@ -205,7 +232,7 @@ sim-run: SIM_FILELIST = $(RUN_DIR)/files.f
 sim-run: SIM_SOURCES = $(UNIT_DIR)/tb/$(R_TOP).sv
 sim-run: SIM_TOP = $(R_TOP)
 sim-run: SIM_PARAMS = $(R_PARAMS)
-sim-run: SIM_SEED = $(SEED)
+sim-run: SIM_SEED = $(call run_seed,$(RUN))
 sim-run: SIM_RANDOM_INIT = 0
 sim-run:
 	@rm -rf $(RUN_DIR) && mkdir -p $(RUN_DIR)
@@ -218,11 +245,11 @@ sim-run:
 	  COCOTB_TEST_FILTER='$(or $(FILTER_$(RUN)),(^|\.)$(R_TESTS)_)' \
 	  COCOTB_TOPLEVEL=$(SIM_TOP) \
 	  COCOTB_RESULTS_FILE=$(RUN_DIR)/results.xml \
-	  COCOTB_RANDOM_SEED=$(SEED) \
+	  COCOTB_RANDOM_SEED=$(SIM_SEED) \
 	  PYGPI_PYTHON_BIN=$$(cocotb-config --python-bin) \
 	  GPI_USERS="$$(cocotb-config --libpython);$$(cocotb-config --pygpi-entry-point)" \
 	  PYTHONPATH=$(UNIT_DIR):$(ROOT)/dv/model:$$PYTHONPATH \
-	  UNIT_PARAMS="$(SIM_PARAMS)" UNIT_SEED=$(SEED); \
+	  UNIT_PARAMS="$(SIM_PARAMS)" UNIT_SEED=$(SIM_SEED); \
 	$(sim_run_$(SIM)); \
 	echo $$(( $$(date +%s) - start )) > $(RUN_DIR)/seconds
 	@$(PYTHON) $(ROOT)/dv/results.py --status $(RUN_DIR)
