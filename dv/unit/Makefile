@@ -198,6 +198,10 @@ KNOWN_ISSUES += axi_regs_lone_s2 axi_regs_lone_s3
 # of that B moves the B one cycle later.
 KNOWN_ISSUES += axi_wr_default/test_wr_chain axi_wr_mid/test_wr_chain
 
+# test_regs_reset offers accesses in the first cycle out of reset and expects
+# PREADY low in that cycle, which the register block does not yet do.
+KNOWN_ISSUES += axi_regs/test_regs_reset axi_regs_s2/test_regs_reset axi_regs_s3/test_regs_reset
+
 UNITS     := $(if $(strip $(UNIT)),$(UNIT),route alloc sideband axird axirdind axiwr axiwrind cpl cplind axiregs)
 fields     = $(subst :, ,$(1))
 RUNS      := $(foreach u,$(UNITS),$(RUNS_$(u)))

@@ -247,6 +247,8 @@ class Bench:
         self.accesses = []
         self.cycle = 0
         self.apb = None
+        self.in_reset = True
+        self.first_cycles = []
 
     # Start and reset
     async def start(self):
@@ -342,9 +344,16 @@ class Bench:
                 self.check.check(pslverr == 0, "cycle %d: PSLVERR high in reset" % self.cycle)
                 self.check.check(irq == 0, "cycle %d: irq_o high in reset" % self.cycle)
                 model.reset()
+                self.in_reset = True
                 continue
 
-            self.check.check(pready == 1, "cycle %d: PREADY low out of reset" % self.cycle)
+            # PREADY comes from a flop reset low, so it is first high in the
+            # second cycle out of reset; test_regs_reset checks the first
+            if self.in_reset:
+                self.first_cycles.append((self.cycle, pready))
+                self.in_reset = False
+            else:
+                self.check.check(pready == 1, "cycle %d: PREADY low out of reset" % self.cycle)
             self.check.check(irq == model.irq(),
                              "cycle %d: irq_o %d, expected %d (ERR_STATUS 0x%x, IRQ_ENABLE 0x%x)"
                              % (self.cycle, irq, model.irq(), model.status, model.enable))
@@ -971,7 +980,7 @@ async def test_regs_reset(dut):
     for offset in MAPPED:
         await bench.expect(offset, 0, "after a reset in mid-traffic")
 
-    # Accesses in the first cycle after reset
+    # Accesses begun in the first cycle after reset, completed in the second
     for case in range(3):
         await bench.write(IRQ_ENABLE, STATUS_BITS)
         await bench.report({"rd_err_req_i": random_report(rng, "rd_err_req_i")})
@@ -991,6 +1000,13 @@ async def test_regs_reset(dut):
             await bench.expect(CNT_UNMATCHED, 1, "report in the first cycle after reset")
             await expect_capture(bench, report, "report in the first cycle after reset")
         await bench.expect(CNT_DECODE, 0, "counter after reset")
+
+    # PREADY is low in the first cycle after every reset
+    for cycle, pready in bench.first_cycles:
+        check.check(pready == 0, "cycle %d: PREADY high in the first cycle after reset"
+                    % cycle)
+    check.check(len(bench.first_cycles) >= 5, "only %d reset releases seen"
+                % len(bench.first_cycles))
 
     # A complete transfer presented wholly in reset has no effect
     await bench.assert_reset()
