@@ -9,7 +9,7 @@ from typing import Dict, List, Optional
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import Event, RisingEdge, Timer
+from cocotb.triggers import Event, FallingEdge, RisingEdge, Timer
 
 from mesh_env import CLOCK_NS, RunConfig, TestFailure
 from sw_model.packets import Header, Tag, make_beats
@@ -514,6 +514,11 @@ async def node_first_cycle(dut):
         dut.paddr.value = REG_IRQ_ENABLE if round_ == 0 else REG_ID
         dut.pwdata.value = 0x1F
         dut.pstrb.value = 0xF
+        await FallingEdge(dut.clk_i)
+        if int(dut.pready.value) or int(dut.s_axis_tready.value):
+            env.fail("round %d: PREADY %d and TREADY %d in the first cycle out of reset, "
+                     "expected both low" % (round_, int(dut.pready.value),
+                                            int(dut.s_axis_tready.value)))
         await RisingEdge(dut.clk_i)
         dut.penable.value = 1
         await RisingEdge(dut.clk_i)
@@ -529,10 +534,11 @@ async def node_first_cycle(dut):
 
         await env.wait_done(400, "first-cycle packets")
 
-        # Ingress beat accepted in the first cycle
-        if not env.accepted or env.accepted[0][0] != first:
-            env.fail("round %d: first AXI beat accepted in cycle %s, first cycle is %d"
-                     % (round_, env.accepted[0][0] if env.accepted else None, first))
+        # Ingress beat offered in the first cycle, accepted in the second
+        if not env.accepted or env.accepted[0][0] != first + 1:
+            env.fail("round %d: first AXI beat accepted in cycle %s, expected the second "
+                     "cycle out of reset, %d" % (round_, env.accepted[0][0] if env.accepted
+                                                 else None, first + 1))
 
         # Link flits taken in the first cycle, forwarded three cycles later
         for packet in (through, local):
@@ -547,9 +553,9 @@ async def node_first_cycle(dut):
             env.fail("round %d: packet to this node delivered on port %s from cycle %s, "
                      "expected the AXI master from cycle %d"
                      % (round_, local.out_port, local.out_head_cycle, first + 5))
-        if sent.out_port != WEST or sent.out_head_cycle != first + 5:
+        if sent.out_port != WEST or sent.out_head_cycle != first + 6:
             env.fail("round %d: AXI packet to (0,0,0) left on port %s in cycle %s, expected "
-                     "West in cycle %d" % (round_, sent.out_port, sent.out_head_cycle, first + 5))
+                     "West in cycle %d" % (round_, sent.out_port, sent.out_head_cycle, first + 6))
 
         env.log.info("round %d: first cycle %d, AXI beats accepted in %s, through head out "
                      "in %s on port %s, local delivery from %s", round_, first,

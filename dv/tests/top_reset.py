@@ -3,7 +3,7 @@
 # =============================================================================
 
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 from mesh_env import CLOCK_NS, MeshEnv, TestFailure
 from top_ni import ID_VALUE, REG_ID, REG_IRQ_ENABLE
@@ -115,6 +115,8 @@ async def reset_first_cycle(dut):
         apb.paddr.value = REG_IRQ_ENABLE if write else REG_ID
         apb.pwdata.value = 0x1F
         apb.pstrb.value = 0xF if write else 0
+        await FallingEdge(dut.clk_i)
+        ready_first = int(apb.pready.value)
         await edge
         apb.penable.value = 1
         await edge
@@ -124,10 +126,14 @@ async def reset_first_cycle(dut):
         apb.psel.value = 0
         apb.penable.value = 0
 
+        # Nodes leave reset at edge 2, so the beat offered in the first cycle
+        # out of reset is taken at edge 4, in the second
         edge_index = await accepted
-        if edge_index != 3:
+        if edge_index != 4:
             problems.append("round %d: first beat accepted at edge %s after rst_ni rose, "
-                            "expected edge 3" % (round_, edge_index))
+                            "expected edge 4" % (round_, edge_index))
+        if ready_first:
+            problems.append("round %d: PREADY high in the first cycle out of reset" % round_)
         if any(ready_in_reset):
             problems.append("round %d: PREADY high in reset at edges 1-2: %s"
                             % (round_, ready_in_reset))
