@@ -7,7 +7,9 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Time
 
 from axi_env import AxiEnv
 from axi_traffic import random_run
-from model.axi import READ, WRITE
+from model.axi import READ, WRITE, coord_node, tile_coord
+
+KIND_WR_RSP = 3
 
 
 # -----------------------------------------------------------------------------
@@ -40,16 +42,25 @@ async def reset_traffic(dut):
     await random_run(env, 8, 0.2, (0, 30), ids=4)
 
 
+# Ready outputs of each tile that must be low in the first cycle out of reset
+FIRST_CYCLE_LOW = ("s_axi_awready", "s_axi_wready", "s_axi_arready", "m_axi_rready",
+                   "m_axi_bready", "ni_rx_tready", "ni_pready")
+
+
 @cocotb.test(timeout_time=200, timeout_unit="us")
 async def reset_first_cycle(dut):
-    """AR, AW with W and an APB read presented in the first cycle after the
-    interfaces leave reset, on every tile: none is lost and every one
-    completes."""
+    """AR, AW with W, an APB read and a stray write response at the node
+    egress, offered in the first cycle after the interfaces leave reset on
+    every tile. Every ready is low in that cycle, so nothing is taken; each
+    offer is taken in the second cycle and completes."""
     env = AxiEnv(dut)
     await env.start(release=False)
     model = env.model
+    wr_tags = 2 if env.cfg.pools == "min" else 32
+    stray_tag = wr_tags - 1
     expects = []
     drives = []
+    strays = []
     for tile in range(env.num_tiles):
         target = (tile + 5) % env.num_tiles
         read = env.make_read(tile, env.address(target, 0x40 * tile), 2, trace=1, idunq=1)
@@ -70,14 +81,26 @@ async def reset_first_cycle(dut):
             else:
                 getattr(scope, "s_axi_" + name).value = value
 
-    # Nothing is offered during reset
+        # Write response to a tag that is not outstanding, in place of the node
+        source = coord_node(*tile_coord((tile + 1) % env.num_tiles, env.mesh))
+        strays.append(([KIND_WR_RSP | (stray_tag << 2), 0], source))
+        scope.rx_inject.value = 1
+        scope.rx_tvalid.value = 0
+        scope.rx_tlast.value = 0
+        scope.rx_tuser.value = 1
+        scope.rx_tid.value = source
+
+    # Nothing is offered or taken during reset
     for _ in range(3):
         await RisingEdge(dut.clk_i)
         env.check_quiet()
+        for tile in range(env.num_tiles):
+            if int(dut.g_tile[tile].ni_rx_tready.value):
+                env.error("tile %d: node egress TREADY high during reset" % tile)
     await Timer(1, unit="ns")
     dut.rst_ni.value = 1
 
-    # Find the edge that ends the interfaces' reset, then drive in the cycle after it
+    # Find the edge that ends the interfaces' reset, then offer in the cycle after it
     for _ in range(10):
         await RisingEdge(dut.clk_i)
         await ReadOnly()
@@ -93,12 +116,22 @@ async def reset_first_cycle(dut):
         scope.ni_pwrite.value = 0
         scope.ni_paddr.value = 0x020
         scope.ni_pstrb.value = 0
+        scope.rx_tvalid.value = 1
+        scope.rx_tdata.value = strays[tile][0][0]
 
-    # Hand-driven handshakes from the first cycle out of reset
+    # Hand-driven handshakes; cycle 1 is the first cycle out of reset
     pending = {(tile, name) for tile in range(env.num_tiles)
-               for name in ("awvalid", "wvalid", "arvalid", "psel")}
-    for cycle in range(200):
+               for name in ("awvalid", "wvalid", "arvalid", "psel", "rx_header", "rx_data")}
+    taken_in = {}
+    for cycle in range(1, 201):
         await FallingEdge(dut.clk_i)
+        if cycle == 1:
+            for tile in range(env.num_tiles):
+                scope = dut.g_tile[tile]
+                high = [name for name in FIRST_CYCLE_LOW if int(getattr(scope, name).value)]
+                if high:
+                    env.error("tile %d: %s high in the first cycle out of reset"
+                              % (tile, ", ".join(high)))
         taken = []
         for tile, name in pending:
             scope = dut.g_tile[tile]
@@ -109,6 +142,12 @@ async def reset_first_cycle(dut):
                                   % (tile, int(scope.ni_prdata.value),
                                      int(scope.ni_pslverr.value)))
                     taken.append((tile, name))
+            elif name == "rx_data":
+                if (tile, "rx_header") not in pending and int(scope.ni_rx_tready.value):
+                    taken.append((tile, name))
+            elif name == "rx_header":
+                if int(scope.ni_rx_tready.value):
+                    taken.append((tile, name))
             else:
                 ready = getattr(scope, "s_axi_" + name.replace("valid", "ready"))
                 if int(ready.value):
@@ -116,10 +155,18 @@ async def reset_first_cycle(dut):
         await RisingEdge(dut.clk_i)
         for tile, name in taken:
             pending.discard((tile, name))
+            taken_in[(tile, name)] = cycle
             scope = dut.g_tile[tile]
             if name == "psel":
                 scope.ni_psel.value = 0
                 scope.ni_penable.value = 0
+            elif name == "rx_header":
+                scope.rx_tdata.value = strays[tile][0][1]
+                scope.rx_tlast.value = 1
+            elif name == "rx_data":
+                scope.rx_tvalid.value = 0
+                scope.rx_tlast.value = 0
+                model.regs[tile].unmatched(stray_tag, strays[tile][1], 1)
             else:
                 getattr(scope, "s_axi_" + name).value = 0
         for tile, name in pending:
@@ -129,6 +176,20 @@ async def reset_first_cycle(dut):
             break
     if pending:
         env.error("not accepted after reset: %s" % sorted(pending))
+
+    # The matched-response checks come back on only after the dropped packet has passed
+    await ClockCycles(dut.clk_i, 4)
+    for tile in range(env.num_tiles):
+        dut.g_tile[tile].rx_inject.value = 0
+
+    # Each offer is taken in the second cycle out of reset
+    late = sorted("tile %d %s in cycle %d" % (tile, name, cycle)
+                  for (tile, name), cycle in taken_in.items()
+                  if cycle != (3 if name == "rx_data" else 2))
+    if late:
+        env.error("offers of the first cycle not taken in the second cycle out of reset "
+                  "(stray data beat in the third): %s" % "; ".join(late))
+
     for _ in range(2000):
         if all(expect.done for expect in expects):
             break
@@ -136,6 +197,8 @@ async def reset_first_cycle(dut):
     for line in model.outstanding():
         env.error(line)
     env.check_memories()
+    for tile in range(env.num_tiles):
+        await env.check_registers(tile)
     env.check()
 
 
