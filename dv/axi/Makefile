@@ -84,12 +84,14 @@ REGRESSION := \
   hazard_aw_hold:2x2x2:28:default \
   class0_turn:2x2x2:24:default \
   error_collisions:2x2x2:25:default \
-  unmatched_response:2x2x2:26:default
+  unmatched_response:2x2x2:26:default \
+  write_response_no_data:2x2x2:27:default
 
 # Runs that fail against the datasheet and stay in as known issues, each with
 # a line in the known issues of the test plan
 KNOWN_ISSUES ?=
 KNOWN_ISSUES += reset_first_cycle_2x2x2_15_default
+KNOWN_ISSUES += write_response_no_data_2x2x2_27_default
 
 # Targets on 4x4x4 (make perf)
 PERF_RUNS := \

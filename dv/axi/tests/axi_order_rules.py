@@ -959,3 +959,50 @@ async def unmatched_response(dut):
 
     scope.rx_inject.value = 0
     await env.finish()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def write_response_no_data(dut):
+    """A write response packet of one beat, TLAST on its header, is dropped
+    and counted whether or not its tag is outstanding. The outstanding write
+    keeps its record and tag and completes with its own response."""
+    env = AxiEnv(dut)
+    await env.start()
+    tile, server = 6, 1
+    scope = dut.g_tile[tile]
+    probe = TileProbe(env, tile)
+    model = env.model.regs[tile]
+    source = coord_node(*tile_coord(server, env.mesh))
+    await env.apb_write(tile, regs.IRQ_ENABLE, 0x4)
+
+    # One write left outstanding at a slow memory
+    env.memories[server].latency = (400, 420)
+    write = Tracked(env, probe, "write", tile, env.make_write(6, env.address(server, 0x400), 2))
+    await wait_for(env, lambda: len(probe.class0_starts()) >= 1, 200, "write request")
+    write_tag = next(p.tag for p in probe.sent if p.kind == KIND_WR_REQ)
+    await ClockCycles(dut.clk_i, 20)
+    if int(dut.mesh_m_axis_tvalid.value) >> tile & 1:
+        env.error("the node offered a packet when the egress was taken over")
+    scope.rx_inject.value = 1
+
+    cases = [("one-beat write response to the outstanding tag", write_tag),
+             ("one-beat write response to a free tag", (write_tag + 1) % 32)]
+    for what, tag in cases:
+        await inject(env, tile, [response_header(KIND_WR_RSP, tag)], source)
+        model.unmatched(tag, source, 1)
+        await ClockCycles(dut.clk_i, 10)
+        status = await env.apb_read(tile, regs.OUTSTANDING)
+        if (status >> 8) & 0x1F != 1:
+            env.error("%s: OUTSTANDING reads 0x%x, expected one write record" % (what, status))
+        tags = await env.apb_read(tile, regs.TAGS_IN_USE)
+        if (tags >> 8) & 0x3F != 1:
+            env.error("%s: TAGS_IN_USE reads 0x%x, expected one write tag" % (what, tags))
+        if [h for h in probe.b if h.ident == write.txn.id]:
+            env.error("%s: B given before the write's own response arrived" % what)
+        await env.check_registers(tile, idle=False)
+
+    scope.rx_inject.value = 0
+    await env.finish()
+    if write.resolve() and write.responses[0].start <= write.requests[0].start:
+        env.error("write response seen before its request")
+    env.check()
