@@ -585,6 +585,7 @@ async def queue_behind_closed_space(env, probe, tile, targets, base, turn, what)
     """Writes first, then reads, all ready while the class 0 space is held at
     zero; then the space opens and the order of starts is checked."""
     scope = env.dut.g_tile[tile]
+    what = "tile %d %s" % (tile, what)
     begin = env.now()
     for k in range(3):
         env.issue(tile, env.make_write(k, env.address(targets[k % len(targets)],
@@ -608,21 +609,22 @@ async def queue_behind_closed_space(env, probe, tile, targets, base, turn, what)
                 what)
 
 
-async def write_short_of_room(env, probe, tile, targets, lead):
+async def write_short_of_room(env, probe, tile, targets, lead, offset):
     """A six-beat write request waits against four beats of class 0 space,
     then ten reads arrive. The one read that has the turn after a write
     request passes it, and no other, and the write starts first when the
     space opens."""
     scope = env.dut.g_tile[tile]
-    what = "after a lone write" if lead == WRITE else "after the turn test"
+    what = "tile %d %s" % (tile, "after a lone write" if lead == WRITE else "after the turn test")
     scope.tx_space_limit.value = 4
     writes_before = len(probe.wlast)
-    env.issue(tile, env.make_write(2, env.address(7, 0x6000), 5))
+    env.issue(tile, env.make_write(2, env.address(targets[0], 0x6000 + offset), 5))
     await wait_for(env, lambda: len(probe.wlast) > writes_before, 200, "W of the long write")
     waiting = probe.wlast[-1].cycle + 8
     await at_cycle(env, waiting)
     for k in range(10):
-        env.issue(tile, env.make_read(k, env.address(targets[k % 4], 0x6800 + 0x40 * k), 2))
+        env.issue(tile, env.make_read(k, env.address(targets[k % 4],
+                                                     0x6800 + 0x40 * k + offset), 2))
     await ClockCycles(env.dut.clk_i, 300)
     opened = env.now()
     passed = [p for p in probe.class0_starts(after=waiting) if p.start < opened]
@@ -644,45 +646,67 @@ async def write_short_of_room(env, probe, tile, targets, lead):
                   % what)
 
 
-@cocotb.test(timeout_time=200, timeout_unit="us")
+@cocotb.test(timeout_time=600, timeout_unit="us")
 async def class0_turn(dut):
-    """The read requester has the class 0 turn out of reset and after a fabric
-    reset, the write requester after a read request, the two alternate while
-    both hold a packet, and a write short of room is passed by at most one
-    read."""
+    """On every tile at once: the read requester has the class 0 turn out of
+    reset and after a fabric reset, the write requester after a read request,
+    the two alternate while both hold a packet, and a write short of room is
+    passed by at most one read."""
     env = AxiEnv(dut)
     await env.start(release=False)
-    tile = 0
-    scope = dut.g_tile[tile]
-    scope.tx_space_limit.value = 0
+    tiles = list(range(env.num_tiles))
+    for tile in tiles:
+        dut.g_tile[tile].tx_space_limit.value = 0
     await env.release_reset()
-    probe = TileProbe(env, tile)
+    probes = {tile: TileProbe(env, tile) for tile in tiles}
     env.memory_latency(0, 6)
-    targets = [7, 3, 5, 6]
+
+    # Other tiles as targets, and a separate 256-byte slot of each page per tile
+    def targets(tile):
+        return [(tile + step) % env.num_tiles for step in (7, 3, 5, 6)]
+
+    def offset(tile):
+        return 0x100 * tile
+
+    async def every_tile(phase):
+        tasks = [cocotb.start_soon(phase(tile)) for tile in tiles]
+        for task in tasks:
+            await task
 
     # Out of reset, both requesters waiting
-    await queue_behind_closed_space(env, probe, tile, targets, 0x0, KIND_RD_REQ,
-                                    "out of reset")
+    await every_tile(lambda tile: queue_behind_closed_space(
+        env, probes[tile], tile, targets(tile), offset(tile), KIND_RD_REQ, "out of reset"))
 
     # One read alone hands the turn to the write requester
-    env.issue(tile, env.make_read(15, env.address(6, 0x7000), 2))
-    await env.drain()
-    scope.tx_space_limit.value = 0
-    await queue_behind_closed_space(env, probe, tile, targets, 0x8000, KIND_WR_REQ,
-                                    "after a read request")
+    async def after_read(tile):
+        env.issue(tile, env.make_read(15, env.address(targets(tile)[3], 0x7000 + offset(tile)),
+                                      2))
+        await env.drain()
+        dut.g_tile[tile].tx_space_limit.value = 0
+        await queue_behind_closed_space(env, probes[tile], tile, targets(tile),
+                                        0x8000 + offset(tile), KIND_WR_REQ,
+                                        "after a read request")
+
+    await every_tile(after_read)
 
     # A six-beat write request against four beats of space, with either turn
-    for lead in (None, WRITE):
-        if lead == WRITE:
-            env.issue(tile, env.make_write(3, env.address(5, 0x7800), 1))
-            await env.drain()
-        await write_short_of_room(env, probe, tile, targets, lead)
+    async def short_of_room(tile):
+        for lead in (None, WRITE):
+            if lead == WRITE:
+                env.issue(tile, env.make_write(3, env.address(targets(tile)[2],
+                                                              0x7800 + offset(tile)), 1))
+                await env.drain()
+            await write_short_of_room(env, probes[tile], tile, targets(tile), lead, offset(tile))
+
+    await every_tile(short_of_room)
 
     # After a fabric reset the read requester has the turn again
-    scope.tx_space_limit.value = 0
+    for tile in tiles:
+        dut.g_tile[tile].tx_space_limit.value = 0
     await env.reset()
-    await queue_behind_closed_space(env, probe, tile, targets, 0x4000, KIND_RD_REQ,
-                                    "after a fabric reset")
+    await every_tile(lambda tile: queue_behind_closed_space(
+        env, probes[tile], tile, targets(tile), 0x4000 + offset(tile), KIND_RD_REQ,
+        "after a fabric reset"))
     await env.finish()
 
 
