@@ -737,6 +737,49 @@ class ApbPins:
         scope.ni_penable.value = 0
         scope.ni_pwrite.value = 0
 
+    async def read(self, address: int, setup: int) -> Optional[int]:
+        """One read with its setup phase in the given cycle. Returns at the
+        edge after the access phase, so that reads can follow back to back."""
+        scope = self.scope
+        clk = self.env.dut.clk_i
+        await at_cycle(self.env, setup)
+        scope.ni_psel.value = 1
+        scope.ni_penable.value = 0
+        scope.ni_pwrite.value = 0
+        scope.ni_paddr.value = address
+        scope.ni_pstrb.value = 0
+        await RisingEdge(clk)
+        scope.ni_penable.value = 1
+        await FallingEdge(clk)
+        value = None
+        if int(scope.ni_pready.value) and not int(scope.ni_pslverr.value):
+            value = int(scope.ni_prdata.value)
+        await RisingEdge(clk)
+        scope.ni_psel.value = 0
+        scope.ni_penable.value = 0
+        return value
+
+    async def poll(self, address: int, first: int, count: int) -> List[tuple]:
+        """Back-to-back reads from setup cycle first: (setup cycle, value)."""
+        values = []
+        for index in range(count):
+            setup = first + 2 * index
+            values.append((setup, await self.read(address, setup)))
+        return values
+
+
+def visible_from(values: List[tuple], bit: int, state: int) -> Optional[set]:
+    """Cycles from which a bit can have read as state, given reads of it
+    every other cycle, or None if no read showed the change."""
+    for index, (setup, value) in enumerate(values):
+        if value is None:
+            return None
+        if (value >> bit) & 1 == state:
+            if index == 0:
+                return None
+            return {values[index - 1][0] + 1, setup}
+    return None
+
 
 def first_error(txn, kind: int) -> Dict[int, int]:
     return {regs.FIRST_ERR_ADDR_LO: txn.addr & 0xFFFFFFFF,
@@ -777,7 +820,7 @@ def fall_after(probe, cycle: int, limit: int = 60) -> Optional[int]:
 async def error_collisions(dut):
     """Error reports of the read and write paths in one cycle, and a
     write-one-to-clear of ERR_STATUS in the cycle of a report, placed by the
-    measured latency of each path to the interrupt."""
+    cycle in which each path's report reaches ERR_STATUS, read over APB."""
     env = AxiEnv(dut)
     await env.start()
     tile = 2
@@ -801,28 +844,83 @@ async def error_collisions(dut):
         await pins.write(regs.ERR_STATUS, value, env.now() + 2)
         await ClockCycles(clk, 4)
 
-    # Latency of each report and of the clear, seen at irq_o
+    # Cycles from the address handshake to ERR_STATUS showing the report, and
+    # from the access phase of a clear to ERR_STATUS reading zero, measured by
+    # reads every other cycle at both phases until one cycle remains
+    async def report_latency(make_txn, handshakes, bit, what):
+        candidates = None
+        for trial in range(6):
+            txn = make_txn()
+            first = env.now() + 2
+            poller = cocotb.start_soon(pins.poll(regs.ERR_STATUS, first, 24))
+            await at_cycle(env, first + 3 + trial % 2)
+            env.issue(tile, txn)
+            values = await poller
+            taken = handshake_cycle(env, handshakes, txn, what)
+            seen = visible_from(values, bit, 1)
+            await clear()
+            if taken is None or seen is None:
+                env.error("%s: ERR_STATUS did not show the report (reads %s)" % (what, values))
+                return None
+            window = {cycle - taken for cycle in seen}
+            candidates = window if candidates is None else candidates & window
+            if len(candidates) <= 1:
+                break
+        if not candidates or len(candidates) != 1:
+            env.error("%s: report cycle not resolved (%s)" % (what, candidates))
+            return None
+        return candidates.pop()
+
+    async def clear_latency_of():
+        candidates = None
+        for trial in range(4):
+            env.issue(tile, decode_read())
+            await ClockCycles(clk, 40)
+            access = env.now() + 3
+            await pins.write(regs.ERR_STATUS, 0x3, access)
+            values = await pins.poll(regs.ERR_STATUS, access + 1 + trial % 2, 6)
+            seen = visible_from([(access, 1)] + values, 0, 0)
+            if seen is None:
+                env.error("a clear of ERR_STATUS was not seen (reads %s)" % values)
+                return None
+            window = {cycle - access for cycle in seen if cycle > access}
+            candidates = window if candidates is None else candidates & window
+            if len(candidates) <= 1:
+                break
+        if not candidates or len(candidates) != 1:
+            env.error("clear cycle not resolved (%s)" % candidates)
+            return None
+        return candidates.pop()
+
+    read_latency = await report_latency(decode_read, probe.ar, 0, "DECERR read")
+    write_latency = await report_latency(unsupported_write, probe.aw, 1, "SLVERR write")
+    clear_latency = await clear_latency_of()
+    env.log.info("cycles to ERR_STATUS: read report %s, write report %s, clear %s",
+                 read_latency, write_latency, clear_latency)
+    if None in (read_latency, write_latency, clear_latency):
+        await env.apb_write(tile, regs.ERR_STATUS, 0x7)
+        await env.finish()
+        return
+
+    # irq_o follows ERR_STATUS AND IRQ_ENABLE in the same cycle
     env.issue(tile, decode_read())
     await ClockCycles(clk, 40)
     taken = probe.ar[-1].cycle
-    rise = rise_after(probe, taken)
-    read_latency = None if rise is None else rise - taken
+    if rise_after(probe, taken) != taken + read_latency:
+        env.error("irq_o rose in cycle %s, ERR_STATUS showed the read report from cycle %d"
+                  % (rise_after(probe, taken), taken + read_latency))
     access = env.now() + 3
     await pins.write(regs.ERR_STATUS, 0x3, access)
     await ClockCycles(clk, 10)
-    fall = fall_after(probe, access)
-    clear_latency = None if fall is None else fall - access
+    if fall_after(probe, access) != access + clear_latency:
+        env.error("irq_o fell in cycle %s, ERR_STATUS read zero from cycle %d"
+                  % (fall_after(probe, access), access + clear_latency))
     env.issue(tile, unsupported_write())
     await ClockCycles(clk, 40)
     taken = probe.aw[-1].cycle
-    rise = rise_after(probe, taken)
-    write_latency = None if rise is None else rise - taken
-    env.log.info("cycles to irq_o: read report %s, write report %s, clear %s",
-                 read_latency, write_latency, clear_latency)
-    if None in (read_latency, write_latency, clear_latency):
-        env.error("irq_o did not follow a report or a clear")
-        await env.finish()
-        return
+    if rise_after(probe, taken) != taken + write_latency:
+        env.error("irq_o rose in cycle %s, ERR_STATUS showed the write report from cycle %d"
+                  % (rise_after(probe, taken), taken + write_latency))
     await clear()
 
     # Read and write reports swept across each other
