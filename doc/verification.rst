@@ -364,9 +364,11 @@ The top-level tests are listed below.
                                                                                                     best effort)
    source_pause          2×2×2           Sources pause inside packets, one for 400 cycles           Review finding 10
    reset_traffic         2×2×2           Reset in mid-traffic, ports quiet in reset, then traffic   Reset requirements
-   reset_first_cycle     2×2×2           A beat accepted exactly at the third edge after rst_ni     Reset requirements,
-                                         rises and an APB read started in the first cycle out of    section 11
-                                         reset, twice
+   reset_first_cycle     2×2×2           A beat offered in the first cycle out of reset is taken    Reset requirements,
+                                         at the fourth edge after rst_ni rises, in the second       section 11
+                                         cycle, and PREADY is low in the first cycle; an APB read
+                                         or write set up in the first cycle completes in the
+                                         second, three times
    random_init           2×2×2           Random start state of every register, then reset and       Random initial state
                                          traffic
    apb_registers         2×2×2, also     Reset values, read and write, field masks, W1C, refused    Register map, section 10,
@@ -439,8 +441,10 @@ The tests on the node testbench are listed below.
    ====================  ==============  =========================================================  ===============================
    node_first_cycle      2×2×2           Reset twice; in the first cycle out of reset head flits    Reset requirements, sections 3,
                                          on West and North, an AXI beat, an APB write (then a       8.2 and 11
-                                         read) and a throttle pulse on the sideband; the beat is
-                                         accepted in that cycle, the through flit is on its next
+                                         read) and a throttle pulse on the sideband; TREADY and
+                                         PREADY are low in that cycle, the beat is accepted in the
+                                         second and leaves on West five cycles later, the access
+                                         completes in the second, the through flit is on its next
                                          link three cycles later with the route mask of the next
                                          node, the local packet is delivered with TREADY high from
                                          the first cycle, one credit per flit, THROTTLE set; a
@@ -472,18 +476,22 @@ other two counters on the mesh. On the shared machine, with a load average
 near 30, err_saturation took 3.0 minutes and node_err_long 9.6 minutes of
 wall time (1.6 and 4.1 minutes of processor time).
 
-The first cycle out of reset is tested on each port as follows.
+Every ready output of the node is driven from a flop that is reset low, so
+TREADY and PREADY are low in the first cycle out of reset and can first be
+high in the second. The first cycle out of reset is tested on each port as
+follows.
 
 .. table:: First cycle out of reset by port
 
    ====================  ======================================  ================================================
    Port                  Tests                                   Transfer in the first cycle
    ====================  ======================================  ================================================
-   AXI slave             reset_first_cycle, node_first_cycle     A beat offered is accepted
+   AXI slave             reset_first_cycle, node_first_cycle     A beat offered is not accepted, TREADY is low,
+                                                                 and the beat is accepted in the second cycle
    AXI master            node_first_cycle                        TREADY high; a packet that entered on a link in
                                                                  the first cycle is delivered
-   APB                   reset_first_cycle, node_first_cycle     Setup phase of a read of ID or a write of
-                                                                 IRQ_ENABLE
+   APB                   reset_first_cycle, node_first_cycle     PREADY low; setup phase of a read of ID or a
+                                                                 write of IRQ_ENABLE, completed in the second
    Router link inputs    node_first_cycle                        Head flits on two ports are taken and forwarded
    Credit outputs        node_first_cycle                        A credit for each of those flits
    Link outputs          node_credits, node_reset_traffic        Eight flits per VC with none outstanding
@@ -929,13 +937,20 @@ so they are reported but do not fail the regression or ``make perf``.
 
 .. table:: Known issues
 
-   =============================  ===================================================================
-   Run                            Issue
-   =============================  ===================================================================
-   saturation_4x4x4_12_1_1_0      In ``make perf``: 0.432 accepted flits per node per cycle against
-                                  the target of 0.45.
-   saturation_4x4x4_15_1_1_0      In ``make perf``: 0.421 against 0.45.
-   =============================  ===================================================================
+   ================================  ================================================================
+   Run                               Issue
+   ================================  ================================================================
+   saturation_4x4x4_12_1_1_0         In ``make perf``: 0.432 accepted flits per node per cycle against
+                                     the target of 0.45.
+   saturation_4x4x4_15_1_1_0         In ``make perf``: 0.421 against 0.45.
+   reset_first_cycle_2x2x2_1_1_1_0   TREADY and PREADY are high in the first cycle out of reset, and
+                                     the beat offered then is taken at the third edge after rst_ni
+                                     rises instead of the fourth. The node does not yet drive its
+                                     readies from flops reset low.
+   node_first_cycle_2x2x2_1_1_1_0    TREADY and PREADY are high in the first cycle out of reset, and
+                                     the beat is accepted in that cycle and leaves on West a cycle
+                                     early, for the same reason.
+   ================================  ================================================================
 
 Line and branch holes and the excluded coverage points are listed in section 10.
 
