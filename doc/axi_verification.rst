@@ -202,88 +202,108 @@ Every test below runs with the checks of section 2. The regression runs each on
 
 .. table:: Mesh tests
 
-   =====================  ==========================================================
-   Test                   Stimulus and purpose
-   =====================  ==========================================================
-   smoke                  One-beat writes then reads between every pair of tiles
-   burst_types            INCR, WRAP and FIXED at every size with unaligned starts
-                          and random strobes, written then read back
-   long_bursts            4 KB bursts of 32-byte beats and 256-beat bursts of
-                          4-byte beats in both directions, more parts than tags
-                          (A2). With minimum pools only the 256-beat bursts run
-   random_traffic         Random bursts of every kind between all tiles on eight
-                          IDs, also with minimum pools
-   backpressure           Random bursts with half of all cycles paused on every
-                          channel of both ports and slow memories, also with
-                          minimum pools
-   same_id_streams        One ID streaming to one node and to many nodes
-   hazards                Same-ID device reads and writes to one node, same-ID
-                          overlapping writes, same-page writes of other IDs
-   single_id_reuse        One ID mixing 1-beat and 40-beat bursts to all nodes,
-                          so numbers are reused while successors wait (A3), at
-                          minimum and default pools
-   fixed_writes           FIXED writes of 6 to 16 beats to one address with the
-                          memory answering out of order, and the final memory
-                          checked (A4)
-   local_errors           DECERR and SLVERR between normal transactions of one
-                          ID, DECERR over SLVERR, exclusive accesses, counters
-                          and first-error capture
-   memory_errors          SLVERR from the memory on R per beat and on B
-   registers              Unmapped addresses, read-only registers, W1C, re-arming
-                          of the capture, interrupt enable, counters
-   reset_traffic          Two fabric resets with every tile busy, every port
-                          checked quiet in reset and the registers zero after
-                          it, then random traffic
-   reset_first_cycle      AR, AW with W, and an APB read presented in the first
-                          cycle after the interfaces leave reset, on every tile
-   wakeup                 AWAKEUP of the manager port against AWVALID and ARVALID,
-                          the subordinate's AWAKEUP held low
-   hotspot                Every tile reads and writes one slow tile memory that
-                          back-pressures every channel, so its tracker and
-                          staging fill, at default and minimum pools
-   long_backpressure      256-beat and 4 KB bursts between every tile and its
-                          farthest tile in both directions, with back-pressure on
-                          every channel, also with minimum pools
-   master_ram             Stock cocotbext-axi ``AxiMaster`` and ``AxiRam`` on every
-                          tile, concurrent writes and read-back on two IDs per tile,
-                          compared with the data written
-   hazard_hold            Same-ID device reads, same-page reads and writes, and a
-                          write after a device write to the same node, with R or B
-                          held. The waiting transaction leaves after the last
-                          response packet of the earlier one has arrived and before
-                          that response leaves on R or B. Later transactions of its
-                          channel leave after it, no later AR is taken during a
-                          read's wait, and the other channel, other nodes, pages
-                          and IDs keep moving (sections 6.3 and 11)
-   hazard_aw_hold         Same-page writes and a write after a device write, each
-                          followed by three later writes: no AW is taken while a
-                          write waits (section 6.3)
-   class0_turn            Read and write requests queued behind zero class 0 space
-                          out of reset, after a read, and after a fabric reset: the
-                          starts alternate from the requester with the turn, and a
-                          six-beat write held against four beats of space is passed
-                          by exactly the one read with the turn (section 8.1)
-   error_collisions       Read and write error reports swept across each other over
-                          nine offsets, and a clear swept across a report over
-                          seven, then 48 overlapping error transactions of both
-                          paths, every one counted (sections 9.3 and 9.4)
-   unmatched_response     The testbench offers response packets in place of the
-                          node: a free read tag, a free write tag, a request kind,
-                          a wrong length and no data beat. Each is dropped, counted
-                          and captured, and the genuine responses complete
-                          (sections 6.6 and 9.4)
-   zero_load              Section 5.2
-   read_throughput        Section 5.1, on 4x4x4 only
-   write_throughput       Section 5.1, on 4x4x4 only
-   =====================  ==========================================================
+   =======================  ==========================================================
+   Test                     Stimulus and purpose
+   =======================  ==========================================================
+   smoke                    One-beat writes then reads between every pair of tiles
+   burst_types              INCR, WRAP and FIXED at every size with unaligned starts
+                            and random strobes, written then read back
+   long_bursts              4 KB bursts of 32-byte beats and 256-beat bursts of
+                            4-byte beats in both directions, more parts than tags
+                            (A2). With minimum pools only the 256-beat bursts run
+   random_traffic           Random bursts of every kind between all tiles on eight
+                            IDs, also with minimum pools
+   backpressure             Random bursts with half of all cycles paused on every
+                            channel of both ports and slow memories, also with
+                            minimum pools
+   same_id_streams          One ID streaming to one node and to many nodes
+   hazards                  Same-ID device reads and writes to one node, same-ID
+                            overlapping writes, same-page writes of other IDs
+   single_id_reuse          One ID mixing 1-beat and 40-beat bursts to all nodes,
+                            so numbers are reused while successors wait (A3), at
+                            minimum and default pools
+   fixed_writes             FIXED writes of 6 to 16 beats to one address with the
+                            memory answering out of order, and the final memory
+                            checked (A4)
+   local_errors             DECERR and SLVERR between normal transactions of one
+                            ID, DECERR over SLVERR, exclusive accesses, counters
+                            and first-error capture
+   memory_errors            SLVERR from the memory on R per beat and on B
+   registers                Unmapped addresses, read-only registers, W1C, re-arming
+                            of the capture, interrupt enable, counters
+   reset_traffic            Two fabric resets with every tile busy, every port
+                            checked quiet in reset and the registers zero after
+                            it, then random traffic
+   reset_first_cycle        AR, AW with W, an APB read and a stray write response at
+                            the node egress, offered in the first cycle after the
+                            interfaces leave reset on every tile. Every ready of the
+                            interface is low in that cycle, each offer is taken in
+                            the second cycle and completes, and the stray response is
+                            counted as unmatched
+   wakeup                   AWAKEUP of the manager port against AWVALID and ARVALID,
+                            the subordinate's AWAKEUP held low
+   hotspot                  Every tile reads and writes one slow tile memory that
+                            back-pressures every channel, so its tracker and
+                            staging fill, at default and minimum pools
+   long_backpressure        256-beat and 4 KB bursts between every tile and its
+                            farthest tile in both directions, with back-pressure on
+                            every channel, also with minimum pools
+   master_ram               Stock cocotbext-axi ``AxiMaster`` and ``AxiRam`` on every
+                            tile, concurrent writes and read-back on two IDs per tile,
+                            compared with the data written
+   hazard_hold              Same-ID device reads, same-page reads and writes, and a
+                            write after a device write to the same node, with R or B
+                            held. The waiting transaction leaves after the last
+                            response packet of the earlier one has arrived and before
+                            that response leaves on R or B. Later transactions of its
+                            channel leave after it, no later AR is taken during a
+                            read's wait, and the other channel, other nodes, pages
+                            and IDs keep moving (sections 6.3 and 11)
+   hazard_aw_hold           Same-page writes and a write after a device write, each
+                            followed by three later writes: no AW is taken while a
+                            write waits (section 6.3)
+   class0_turn              On every tile at once, read and write requests queued
+                            behind zero class 0 space out of reset, after a read, and
+                            after a fabric reset: the starts alternate from the
+                            requester with the turn, and a six-beat write held
+                            against four beats of space is passed by exactly the one
+                            read with the turn (section 8.1)
+   error_collisions         Read and write error reports swept across each other over
+                            nine offsets, and a clear swept across a report over
+                            seven, then 48 overlapping error transactions of both
+                            paths, every one counted (sections 9.3 and 9.4). The
+                            cycle in which each report sets ERR_STATUS and a clear
+                            takes effect is found by APB reads every other cycle at
+                            both phases, and irq_o must follow it in the same cycle
+   unmatched_response       The testbench offers response packets in place of the
+                            node: a free read tag, a free write tag, a request kind,
+                            a wrong length and no data beat. Each is dropped, counted
+                            and captured, and the genuine responses complete
+                            (sections 6.6 and 9.4)
+   write_response_no_data   The testbench offers a write response packet of one beat,
+                            TLAST on its header, for the tag of an outstanding write
+                            and for a free tag. Each is dropped and counted, the
+                            write keeps its record and tag, no B is given before its
+                            own response, and it completes (section 6.6)
+   zero_load                Section 5.2
+   read_throughput          Section 5.1, on 4x4x4 only
+   write_throughput         Section 5.1, on 4x4x4 only
+   =======================  ==========================================================
 
 An unmatched response packet (a tag not outstanding, or a kind or length that
 does not match it) cannot be caused from the AXI5 ports, because every
 response packet answers a request of the interface, so unmatched_response
 makes such packets by taking over the node egress. The other tests check
-that CNT_UNMATCHED and its status bit stay zero. On the manager port the interface
-offers every transfer first, so the first-cycle test covers its subordinate
-port and APB.
+that CNT_UNMATCHED and its status bit stay zero.
+
+Every ready output of the interface is driven from a flop that is reset low,
+so it is low while rst_ni is low and in the first cycle out of reset, and can
+first be high in the second. The rule covers AWREADY, WREADY and ARREADY of
+the subordinate port, RREADY and BREADY of the manager port, the egress
+TREADY (``node_rx_tready_o``) and PREADY. reset_first_cycle offers a
+transfer in the first cycle on every one of these ports that can take one
+then. R and B cannot be offered on the manager port in that cycle, because
+no request is outstanding, so RREADY and BREADY are only checked low.
 
 4.3 Review findings
 -------------------
@@ -338,7 +358,9 @@ test UNIT=axirdind``).
    test_rdind_long_bursts  256-beat INCR reads with more parts than tags
    test_rdind_id_order     Same-ID streams to four nodes, reordered by the fabric
    test_rdind_hazard       Device and same-page pairs held to the earlier read's last
-                           response beat, later ARs held too, conflicting ARs back to back
+                           response beat, later ARs held too, conflicting ARs back to back.
+                           A read the rule does not hold waits only while the held read
+                           owns every tag
    test_rdind_errors       DECERR on each coordinate, SLVERR on long non-modifiable reads,
                            mixed into same-ID streams, no injection
    test_rdind_pools        Responses held until every record, then every tag, is in use
@@ -432,8 +454,14 @@ with saturation at 65,535, up to four reports in one cycle, the first error
 capture and its re-arming, a write-one-to-clear meeting a report in its access
 cycle, the in-use registers, resets in mid-transfer with accesses in the first
 cycle after them, and a random mix (``make -C dv/unit test UNIT=axiregs``).
-Access phases without a setup phase run apart as ``axi_regs_lone``, which is a
-known issue (section 7).
+PREADY must be low in the first cycle after every reset, and an access set up
+in that cycle completes in the second (test_regs_reset). Access phases
+without a setup phase run apart as ``axi_regs_lone``, which is a known issue
+(section 7).
+
+Every run of the three second testbenches and of the register testbench is
+made at seeds 1, 2 and 3. A run whose name ends in ``_s2`` or ``_s3`` takes
+that seed whatever SEED is given.
 
 5. Targets
 ==========
@@ -514,6 +542,33 @@ named in the tool folder.
                                               43 (write)
    =========================================  ===========================  ==========
 
+The regression row above was measured before the first-cycle rule of section
+4.2 and before write_response_no_data. The changed and new mesh tests were
+run one at a time on 2x2x2 at their regression seeds (``make -C dv/axi test
+TEST=name SEED=n``), and the unit runs with ``make -C dv/unit test UNIT=name
+ONLY=runs``. Their results are listed below. The full regression has not been
+run again since.
+
+.. table:: Runs of the changed and new tests
+
+   ======================================  ========  ====================================
+   Run                                     Seeds     Result
+   ======================================  ========  ====================================
+   reset_first_cycle                       15        Fails, known issue (section 7)
+   write_response_no_data                  27        Fails, known issue (section 7)
+   class0_turn                             24        Passes
+   error_collisions                        25        Passes. A report is in ERR_STATUS
+                                                     3 cycles after the address
+                                                     handshake, a clear 1 cycle after
+                                                     its access phase
+   cplind_e16, cplind_e4                   2, 3      All 4 runs pass
+   axirdind_default, _small, _unmatched    2, 3      All 6 runs pass
+   axiwrind_default, _min, _drop           2, 3      All 6 runs pass
+   axi_regs                                1, 2, 3   test_regs_reset fails in each (known
+                                                     issue), the other 11 cases pass
+   axi_regs_lone                           1, 2, 3   Fails as before (known issue)
+   ======================================  ========  ====================================
+
 Line and branch coverage of the interface is measured by ``make coverage``
 over the unit testbenches of the read path, write path, completer and
 register block and the one mesh run of section 3, which alone reaches the port
@@ -527,7 +582,8 @@ shows that a head of the port never waits.
 7. Known issues
 ===============
 
-The runs below fail and stay in as known issues of their makefiles.
+The runs below fail and stay in as known issues of their makefiles. Each
+gives the stimulus, what the datasheet expects and what was seen.
 
 * axi_wr_default and axi_wr_mid, test_wr_chain (``dv/unit``): the write
   path's first unit test sweeps a same-ID AW over the cycles around the B
@@ -538,26 +594,64 @@ The runs below fail and stay in as known issues of their makefiles.
   sweep no longer sees the two meet. The cause of that cycle
   has not been traced. The same-cycle release of the chain is still met in
   the axi_wr_small run and proved by the order chain's proof.
-* axi_regs_lone (``dv/unit``): an APB access phase without a setup phase is
-  ignored by the register block, as datasheet section 9.1 says, but the
-  block's APB assumption (``m_apb_enable_after_setup``) reports it as a
-  failure in simulation, as the node's register block does. The datasheet or
-  the assumption must change.
+* axi_regs_lone, axi_regs_lone_s2 and axi_regs_lone_s3 (``dv/unit``): an APB
+  access phase without a setup phase is ignored by the register block, as
+  datasheet section 9.1 says, but the block's APB assumption
+  (``m_apb_enable_after_setup``) reports it as a failure in simulation, as
+  the node's register block does. The datasheet or the assumption must
+  change.
+* reset_first_cycle (``dv/axi``): every tile is offered AR, AW with W, an
+  APB read and a stray write response at the node egress in the first cycle
+  out of reset. The rule of section 4.2 expects AWREADY, WREADY, ARREADY,
+  the egress TREADY and PREADY low in that cycle and every offer taken in the
+  second. All five are high in the first cycle on every tile, and every
+  offer is taken in it. RREADY and BREADY are low. The transfers complete and
+  the stray responses are counted.
+* axi_regs, axi_regs_s2 and axi_regs_s3, test_regs_reset (``dv/unit``): the
+  register testbench expects PREADY low in the first cycle after each of its
+  five resets, and sees it high after every one. The accesses set up in that
+  cycle complete in the second, as expected.
+* write_response_no_data (``dv/axi``): tile 6 has one two-beat write
+  outstanding at tile 1, whose memory takes 400 cycles, and the testbench
+  offers a write response of one beat (TLAST on the header) with that
+  write's tag. Section 6.6 expects it dropped and counted, with the record
+  and tag still in use and no B before the write's own response. The packet
+  is taken as the write's response instead: B is given at once, before the
+  memory has answered, OUTSTANDING and TAGS_IN_USE read zero and CNT_UNMATCHED
+  does not count it. A second one-beat packet, to a free tag, is dropped and
+  counted.
 
 The weaknesses below are known.
 
-* Only one seed of each test runs in the regression. A few more seeds of the
-  random, back-pressure, hotspot and reset tests were run by hand and passed.
-* The class 0 turn is checked on one tile, and only while both requesters
-  surely hold a packet, because holding a packet is not visible at the ports.
-* The cycle of an error report in error_collisions is inferred from
-  ``irq_o``, with latencies measured in the same run.
-* The end of a hazard wait is checked as an order, not as a cycle count,
-  because the datasheet gives none. Measured: 4 cycles for reads and 5 for
-  writes from the last response beat to the waiting request's first beat.
+* Only one seed of each mesh test runs in the regression. A few more seeds of
+  the random, back-pressure, hotspot and reset tests were run by hand and
+  passed. The second unit testbenches and the register testbench run at three
+  seeds each.
+* The class 0 turn is checked on every tile at once, but only while both
+  requesters surely hold a packet, because holding a packet is not visible
+  at the ports.
+* error_collisions places its sweeps by the cycles in which a report and a
+  clear reach ERR_STATUS, read over APB in the same run, because the
+  datasheet gives no cycle count from an address handshake to ERR_STATUS
+  (section 8). Only the meeting of two reports, or of a report and a clear,
+  is checked against the datasheet.
+* The end of a hazard wait is checked as an order (after the last response
+  beat of the earlier transaction has arrived, before its R or B has left),
+  not as a cycle count, because the datasheet gives none (section 8).
+  Measured in hazard_hold: 4 cycles for reads and 5 for writes from the last
+  response beat to the waiting request's first beat.
 * unmatched_response depends on the instance names of the interface's
   matched-response assertions. It covers request kind 0 on class 1 only, and
-  no write response carrying a read tag.
+  no write response carrying a read tag. The one-beat write response is
+  covered by write_response_no_data, with the same takeover of the egress.
+* RREADY and BREADY of the manager port are only checked low in the first
+  cycle out of reset, because no R or B can be offered then.
+* Some unit tests still expect a transfer to be taken in the first cycle
+  after reset: AW and W in test_wrind_reset, the egress pick with RREADY and
+  BREADY high in test_cplind_reset_mid_traffic, and in the first unit tests
+  AR in test_rd_reset and AW with AWREADY high in test_wr_reset. The read path's test_rdind_reset offers
+  an AR then without checking its cycle. They check the units, and must
+  follow the unit datasheets once the ready flops of section 4.2 are placed.
 * A response's TDEST is checked only to lie inside the mesh, not against the
   source of its request.
 * Coverage runs one mesh test on a 2x1x1 mesh, which alone reaches the port
@@ -583,3 +677,13 @@ questions below are open.
   after the response.
 * A fabric reset in the middle of a FIXED write can leave the value of any
   earlier part in memory. The datasheet does not say so; the model allows it.
+* The datasheet gives no cycle for the end of a hazard wait. Section 6.3 ends
+  the wait when the last response beat has arrived, and section 10 gives 3
+  cycles from an AR handshake to the first request beat, but the waiting
+  transaction's address was taken long before its wait ends. The expected
+  figure is the first request beat taken at the node ingress 4 cycles after
+  the cycle of the last response beat, as for an address taken in the cycle
+  after the arrival, for reads and writes alike. Writes were measured at 5.
+* The datasheet gives no cycle count from the address handshake of a locally
+  answered transaction to its ERR_STATUS bit, nor from a clear to the bit
+  reading zero. Measured: 3 cycles and 1 cycle.
