@@ -366,6 +366,7 @@ class Bench:
         self.hold = None
         self.writes = []
         self.in_reset = False
+        self.first_cycles = []
         self.clear()
 
     # -------------------------------------------------------------------------
@@ -476,19 +477,27 @@ class Bench:
             self.check.check(self.get(name) == 0, "cycle %d: %s high in reset" % (self.cycle, name))
 
     async def release(self):
-        """Last reset cycle, rst_ni rising at its falling edge."""
+        """First cycle out of reset, rst_ni rising just after its rising edge."""
         await RisingEdge(self.dut.clk_i)
         self.cycle += 1
         await Timer(1, unit="ns")
         self.check_reset_outputs()
-        await Timer(CLOCK_NS // 2 - 1, unit="ns")
         self.quiet_inputs()
         self.set("rst_ni", 1)
         self.in_reset = False
         self.release_cycle = self.cycle
 
-    async def reset(self, cycles=3):
-        """Reset asserted in the middle of a cycle, with junk on every input."""
+        # AWREADY and WREADY of this cycle are checked by test_wrind_reset
+        self.drive()
+        await Timer(CLOCK_NS - 2, unit="ns")
+        self.first_cycles.append((self.cycle, self.get("s_axi_awready_o"),
+                                  self.get("s_axi_wready_o")))
+        self.sample()
+
+    async def reset(self, cycles=3, offers=()):
+        """Reset asserted in the middle of a cycle, with junk on every input.
+        The offers are queued with W beside AW, so that both are driven from
+        the first cycle out of reset."""
         await RisingEdge(self.dut.clk_i)
         self.cycle += 1
         await Timer(CLOCK_NS // 2, unit="ns")
@@ -523,6 +532,10 @@ class Bench:
             self.set("rsp_class_i", CLASS_RSP)
             await Timer(CLOCK_NS - 2, unit="ns")
             self.check_reset_outputs()
+        for write in offers:
+            self.add(write)
+            write.w_mode = "with"
+            write.aw_after = 0
         await self.release()
 
     async def step(self):
@@ -1439,7 +1452,7 @@ async def test_wrind_random(dut):
 
 @cocotb.test(timeout_time=250, timeout_unit="us")
 async def test_wrind_reset(dut):
-    """Reset in mid-traffic, then AW and W in the first cycle after it."""
+    """Reset in mid-traffic, then AW and W offered in the first cycle after it."""
     bench = await start(dut, "test_wrind_reset")
     rng = bench.rng
     for round_index in range(6):
@@ -1448,20 +1461,32 @@ async def test_wrind_reset(dut):
         if round_index % 2:
             await bench.run_until(lambda: bench.packet is not None, limit=2000,
                                   what="a packet in flight")
-        await bench.reset(cycles=rng.randrange(1, 4))
 
+        # AW and W offered from the first cycle out of reset, taken in the second
         first = make_write(rng, length=rng.randrange(3), modifiable=True)
-        bench.add(first)
-        first.w_mode = "with"
-        first.aw_after = 0
         bench.cfg.update(aw_rate=1.0, w_rate=1.0)
+        await bench.reset(cycles=rng.randrange(1, 4), offers=(first,))
         await bench.step()
         bench.cfg.update(aw_rate=DEFAULTS["aw_rate"], w_rate=DEFAULTS["w_rate"])
         bench.check.check(first.aw_cycle == bench.release_cycle + 1,
-                          "AW not taken in the first cycle after reset")
+                          "AW offered in cycle %d, the first after reset, taken in cycle %s, "
+                          "expected %d" % (bench.release_cycle, first.aw_cycle,
+                                           bench.release_cycle + 1))
         bench.check.check(first.w_cycles[:1] == [bench.release_cycle + 1],
-                          "W not taken in the first cycle after reset")
+                          "W offered in cycle %d, the first after reset, taken in cycle %s, "
+                          "expected %d" % (bench.release_cycle, (first.w_cycles or [None])[0],
+                                           bench.release_cycle + 1))
         await bench.drain()
+        bench.check.check(first.b_cycle is not None and first.b_cycle > 0,
+                          "write offered in the first cycle after reset got no B")
+
+    # AWREADY and WREADY are low in the first cycle after every reset
+    for cycle, awready, wready in bench.first_cycles:
+        bench.check.check(awready == 0 and wready == 0,
+                          "cycle %d, the first after reset: AWREADY %d, WREADY %d, expected 0"
+                          % (cycle, awready, wready))
+    bench.check.check(len(bench.first_cycles) == 7, "%d reset releases seen, expected 7"
+                      % len(bench.first_cycles))
     finish(bench, needs=("resets", "reset_records_in_use", "reset_tags_in_use",
                          "reset_mid_packet"))
 
