@@ -287,6 +287,8 @@ class Bench:
         self.memory = Memory()
         self.pending = collections.deque()
         self.awakeup_rises = []
+        self.first_cycles = []
+        self.release_cycle = None
         self.stats = collections.Counter()
         self.cache = {}
         self.handles = {}
@@ -378,17 +380,18 @@ class Bench:
             self.check.check(self.get(name) == 0, "cycle %d: %s high in reset" % (self.cycle, name))
 
     async def release(self):
-        """Last cycle of a reset, with rst_ni rising at the falling edge."""
+        """First cycle out of reset, with rst_ni rising just after its rising edge."""
         await RisingEdge(self.dut.clk_i)
         self.cycle += 1
         await Timer(1, unit="ns")
         self.set("req_valid_i", 0)
         self.check_reset_outputs()
-        await Timer(CLOCK_NS // 2 - 1, unit="ns")
         self.set("rst_ni", 1)
         self.clear()
-        self.ready_next = True
         self.release_cycle = self.cycle
+        self.drive()
+        await Timer(CLOCK_NS - 2, unit="ns")
+        self.sample()
 
     async def reset(self, cycles=3, junk=True):
         """Reset asserted in the middle of a cycle, with traffic on every port."""
@@ -528,19 +531,24 @@ class Bench:
 
         # Registered state: class 0 ready, entry count, wakeup
         ready = self.get("class0_ready_o")
-        check(ready == int(self.ready_next),
-              "cycle %d: class0_ready_o %d, expected %d with %d entries and %d staging beats used"
-              % (t, ready, self.ready_next, self.used_count, self.staged))
+        self.rready = self.get("m_axi_rready_o")
+        self.bready = self.get("m_axi_bready_o")
+        first = t == self.release_cycle
+        if first:
+            self.first_cycles.append((t, ready, self.rready, self.bready))
+        else:
+            check(ready == int(self.ready_next),
+                  "cycle %d: class0_ready_o %d, expected %d with %d entries and %d staging "
+                  "beats used" % (t, ready, self.ready_next, self.used_count, self.staged))
         used = self.get("entries_used_o")
         check(used == self.used_count,
               "cycle %d: entries_used_o %d, expected %d" % (t, used, self.used_count))
         awakeup = self.get("m_axi_awakeup_o")
         check(awakeup == int(self.used_count > 0),
               "cycle %d: AWAKEUP %d with %d entries in use" % (t, awakeup, self.used_count))
-        self.rready = self.get("m_axi_rready_o")
-        self.bready = self.get("m_axi_bready_o")
-        check(self.rready == 1, "cycle %d: RREADY low outside reset" % t)
-        check(self.bready == 1, "cycle %d: BREADY low outside reset" % t)
+        if not first:
+            check(self.rready == 1, "cycle %d: RREADY low outside reset" % t)
+            check(self.bready == 1, "cycle %d: BREADY low outside reset" % t)
         if awakeup and not self.awakeup_prev:
             self.awakeup_rises.append(t)
         self.stats["max_entries"] = max(self.stats["max_entries"], used)
@@ -1041,24 +1049,40 @@ async def test_cplind_random(dut):
 
 @cocotb.test(timeout_time=250, timeout_unit="us")
 async def test_cplind_reset_mid_traffic(dut):
-    """Reset with entries in use, then a request picked in the first cycle after it."""
+    """Reset with entries in use, then a request waiting at the egress from the first
+    cycle after it."""
     bench = await start(dut, "test_cplind_reset_mid_traffic")
     for round_index in range(4):
         random_traffic(bench, 40)
         await bench.run(bench.rng.randrange(30, 120))
-        await bench.reset(cycles=bench.rng.randrange(1, 4), junk=True)
 
-        # First cycle after reset: class 0 ready, RREADY and BREADY high, and the
-        # egress picks at once so the head arrives in the second cycle
+        # The request at the head of the egress queue may be picked from the
+        # first cycle out of reset. Class 0 ready is low in that cycle and high
+        # in the second, so the pick falls in the second and the head in the third.
         bench.cfg["pick"] = 1.0
-        bench.pending.appendleft(make_request(bench.rng, kind=(KIND_RD_REQ, KIND_WR_REQ)[
-            round_index % 2]))
-        first = bench.pending[0]
+        first = make_request(bench.rng, kind=(KIND_RD_REQ, KIND_WR_REQ)[round_index % 2])
+        bench.pending.appendleft(first)
+        await bench.reset(cycles=bench.rng.randrange(1, 4), junk=True)
         await bench.step()
         bench.cfg["pick"] = DEFAULTS["pick"]
         await bench.drain()
+        bench.check.check(first.times.get("pick") == bench.release_cycle + 1,
+                          "egress pick after reset in cycle %s, expected %d (reset released "
+                          "in cycle %d)" % (first.times.get("pick"), bench.release_cycle + 1,
+                                            bench.release_cycle))
         bench.check.check(first.times.get("head") == bench.release_cycle + 2,
-                          "head after reset in cycle %s, reset released in cycle %d" % (
-                              first.times.get("head"), bench.release_cycle))
+                          "head after reset in cycle %s, expected %d (reset released in "
+                          "cycle %d)" % (first.times.get("head"), bench.release_cycle + 2,
+                                         bench.release_cycle))
+        bench.check.check("rsp_last" in first.times,
+                          "request picked after reset got no complete response")
+
+    # Class 0 ready, RREADY and BREADY are low in the first cycle after every reset
+    for cycle, ready, rready, bready in bench.first_cycles:
+        bench.check.check(ready == 0 and rready == 0 and bready == 0,
+                          "cycle %d, the first after reset: class0_ready_o %d, RREADY %d, "
+                          "BREADY %d, expected 0" % (cycle, ready, rready, bready))
+    bench.check.check(len(bench.first_cycles) == 5, "%d reset releases seen, expected 5"
+                      % len(bench.first_cycles))
     bench.check.check(bench.stats["reset_entries_in_use"] > 0, "no reset met an entry in use")
     finish(bench, needs=("resets",))
