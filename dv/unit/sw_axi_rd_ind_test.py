@@ -209,6 +209,7 @@ class Bench:
 
         self.in_reset = 0
         self.dropped = 0
+        self.first_cycles = []
         self.clear()
 
     def clear(self):
@@ -350,6 +351,7 @@ class Bench:
             head = self.ar_queue[0]
             if self.cycle >= head.not_before and rng.random() < self.ar_rate:
                 self.ar_current = self.ar_queue.popleft()
+                self.ar_current.offer_cycle = self.cycle
         self.drive_ar(self.ar_current)
 
         self.put("s_axi_rready_i", int(rng.random() < self.r_ready_rate))
@@ -434,6 +436,7 @@ class Bench:
             self.reset_release = False
             check.check(self.get("records_used_o") == 0 and self.get("tags_used_o") == 0,
                         "pools not free in the first cycle after reset")
+            self.first_cycles.append((self.cycle, self.get("s_axi_arready_o")))
 
         # AR
         if self.ar_current is not None and self.get("s_axi_arready_o"):
@@ -1050,7 +1053,7 @@ async def test_rdind_reset(dut):
         bench.reset(rng.randint(1, 4))
         await bench.wait_for(lambda: bench.in_reset == 0, 10, "reset")
 
-        # A read offered in the first cycle after reset
+        # A read offered in the first cycle after reset, taken in the second
         first = bench.issue(random_read(rng, ident=rng.randrange(4), length=rng.randrange(7),
                                         cache=0x3))
         bench.ar_rate = 1.0
@@ -1058,8 +1061,21 @@ async def test_rdind_reset(dut):
             bench.issue(random_read(rng, ident=rng.randrange(4)))
         await bench.drain()
         bench.check.check(first.done is not None, "%r after reset did not complete" % first)
-        bench.log.info("round %d: read offered in the first cycle after reset, accepted %d "
-                       "cycles later", round_index, first.accept_cycle - bench.release_cycle)
+        bench.check.check(getattr(first, "offer_cycle", None) == bench.release_cycle,
+                          "round %d: %r offered in cycle %s, not in the first after reset (%d)"
+                          % (round_index, first, getattr(first, "offer_cycle", None),
+                             bench.release_cycle))
+        bench.check.check(getattr(first, "accept_cycle", None) == bench.release_cycle + 1,
+                          "round %d: %r offered in cycle %d, the first after reset, taken in "
+                          "cycle %s, expected %d" % (round_index, first, bench.release_cycle,
+                                                     getattr(first, "accept_cycle", None),
+                                                     bench.release_cycle + 1))
+
+    # ARREADY is low in the first cycle after every reset
+    for cycle, arready in bench.first_cycles:
+        bench.check.check(arready == 0, "cycle %d, the first after reset: ARREADY high" % cycle)
+    bench.check.check(len(bench.first_cycles) == 6, "%d reset releases seen, expected 6"
+                      % len(bench.first_cycles))
     bench.finish()
 
 
