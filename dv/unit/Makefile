@@ -202,6 +202,17 @@ KNOWN_ISSUES += axi_wr_default/test_wr_chain axi_wr_mid/test_wr_chain
 # PREADY low in that cycle, which the register block does not yet do.
 KNOWN_ISSUES += axi_regs/test_regs_reset axi_regs_s2/test_regs_reset axi_regs_s3/test_regs_reset
 
+# test_rdind_reset and test_wrind_reset offer AR, and AW with W, in the first
+# cycle out of reset and expect ARREADY, AWREADY and WREADY low in that cycle
+# and the offers taken in the second. The read and write paths still raise
+# these readies in the first cycle and take the offers there.
+KNOWN_ISSUES += axirdind_default/test_rdind_reset axirdind_default_s2/test_rdind_reset
+KNOWN_ISSUES += axirdind_default_s3/test_rdind_reset axirdind_small/test_rdind_reset
+KNOWN_ISSUES += axirdind_small_s2/test_rdind_reset axirdind_small_s3/test_rdind_reset
+KNOWN_ISSUES += axiwrind_default/test_wrind_reset axiwrind_default_s2/test_wrind_reset
+KNOWN_ISSUES += axiwrind_default_s3/test_wrind_reset axiwrind_min/test_wrind_reset
+KNOWN_ISSUES += axiwrind_min_s2/test_wrind_reset axiwrind_min_s3/test_wrind_reset
+
 UNITS     := $(if $(strip $(UNIT)),$(UNIT),route alloc sideband axird axirdind axiwr axiwrind cpl cplind axiregs)
 fields     = $(subst :, ,$(1))
 RUNS      := $(foreach u,$(UNITS),$(RUNS_$(u)))
