@@ -365,7 +365,8 @@ test UNIT=axirdind``).
                            mixed into same-ID streams, no injection
    test_rdind_pools        Responses held until every record, then every tag, is in use
    test_rdind_random       Mixed reads on six IDs and three pages with random timing
-   test_rdind_reset        Five resets in mid-traffic and an AR in the first cycle after
+   test_rdind_reset        Five resets in mid-traffic, each followed by an AR offered in the
+                           first cycle after it and taken in the second
    test_rdind_model_cases  The read counterexamples of datasheet section 13
    test_rdunm_drop         Free tag, request kind, wrong length, no data beat and a second
                            header, each dropped and reported
@@ -404,8 +405,9 @@ unit's assertions off (``make -C dv/unit test UNIT=axiwrind``).
                                     and 11)
    test_wrind_wlast_ignored         Random WLAST, beats counted against AWLEN
    test_wrind_random                480 writes in six phases of stalls, errors and gaps
-   test_wrind_reset                 Six resets in mid-traffic, AW and W in the first
-                                    cycle after
+   test_wrind_reset                 Six resets in mid-traffic, each followed by AW and W
+                                    offered in the first cycle after it and taken in the
+                                    second
    test_wrindrop_unmatched          Free tag, read kind, wrong length, tag beyond the pool
    ===============================  ========================================================
 
@@ -440,7 +442,8 @@ UNIT=cplind``).
    test_cplind_random              720 packets in six phases of back-pressure, latency,
                                    interleaving and early pick
    test_cplind_reset_mid_traffic   Four resets in mid-traffic with request beats in reset,
-                                   each followed by a pick in the first cycle after it
+                                   each followed by a request waiting at the egress from the
+                                   first cycle after it, picked in the second
    ==============================  ==========================================================
 
 The register block's testbench (``sw_axi_regs_tb``, cocotb module
@@ -458,6 +461,23 @@ PREADY must be low in the first cycle after every reset, and an access set up
 in that cycle completes in the second (test_regs_reset). Access phases
 without a setup phase run apart as ``axi_regs_lone``, which is a known issue
 (section 7).
+
+The readiness rule of section 4.2 holds for the units' own readies as well:
+ARREADY of the read path, AWREADY and WREADY of the write path, and class 0
+ready, RREADY and BREADY of the completer. In the three second testbenches and
+the register testbench, reset is released just after a rising edge, and the
+cycle begun at that edge is the first out of reset. A release in the middle of
+a cycle would leave the count open by one, so the write path and completer
+testbenches no longer release there. Each testbench records its unit's readies
+in the first cycle after every reset, and its reset case requires them all
+low. That case also offers a transfer in the first cycle and requires it taken
+in the second, which nothing else holds back because every pool is empty after
+reset, and then checks the transfer in full. For the completer, the offer is a
+request waiting at the node egress, so the egress picks on class 0 ready in
+the second cycle and the head beat arrives in the third. No R or B can be
+offered to the completer in the first cycle, because no request is
+outstanding, so RREADY and BREADY are only checked low then and high from the
+second cycle. The other cases of each testbench do not check the first cycle.
 
 Every run of the three second testbenches and of the register testbench is
 made at seeds 1, 2 and 3. A run whose name ends in ``_s2`` or ``_s3`` takes
@@ -547,7 +567,10 @@ The regression row above was measured before the first-cycle rule of section
 run one at a time on 2x2x2 at their regression seeds (``make -C dv/axi test
 TEST=name SEED=n``), and the unit runs with ``make -C dv/unit test UNIT=name
 ONLY=runs``. Their results are listed below. The full regression has not been
-run again since.
+run again since. The second testbenches of the read path, write path and
+completer were run on the simulator named in the tool folder only, after the
+first-cycle checks were added and the release moved to just after a clock
+edge. The Verilator rows of the first table predate that change.
 
 .. table:: Runs of the changed and new tests
 
@@ -561,9 +584,14 @@ run again since.
                                                      3 cycles after the address
                                                      handshake, a clear 1 cycle after
                                                      its access phase
-   cplind_e16, cplind_e4                   2, 3      All 4 runs pass
-   axirdind_default, _small, _unmatched    2, 3      All 6 runs pass
-   axiwrind_default, _min, _drop           2, 3      All 6 runs pass
+   cplind_e16, cplind_e4                   1, 2, 3   All 6 runs pass, with the first-cycle
+                                                     checks of test_cplind_reset_mid_traffic
+   axirdind_default, axirdind_small        1, 2, 3   test_rdind_reset fails in each (known
+                                                     issue), the other 9 cases pass
+   axirdind_unmatched                      1, 2, 3   All 3 runs pass
+   axiwrind_default, axiwrind_min          1, 2, 3   test_wrind_reset fails in each (known
+                                                     issue), the other 16 cases pass
+   axiwrind_drop                           1, 2, 3   All 3 runs pass
    axi_regs                                1, 2, 3   test_regs_reset fails in each (known
                                                      issue), the other 11 cases pass
    axi_regs_lone                           1, 2, 3   Fails as before (known issue)
@@ -607,6 +635,20 @@ gives the stimulus, what the datasheet expects and what was seen.
   second. All five are high in the first cycle on every tile, and every
   offer is taken in it. RREADY and BREADY are low. The transfers complete and
   the stray responses are counted.
+* axirdind_default and axirdind_small at seeds 1, 2 and 3, test_rdind_reset
+  (``dv/unit``): after each of five resets in mid-traffic, an AR is offered
+  from the first cycle out of reset. The rule of section 4.2 expects ARREADY
+  low in the first cycle after every reset, the initial one included, and the
+  AR taken in the second. ARREADY is high in the first cycle after all six
+  releases, and each AR is taken in it. The reads then complete and are
+  correct.
+* axiwrind_default and axiwrind_min at seeds 1, 2 and 3, test_wrind_reset
+  (``dv/unit``): after each of six resets in mid-traffic, AW and the first W
+  beat of a write are offered from the first cycle out of reset. The rule
+  expects AWREADY and WREADY low in the first cycle after every reset and both
+  taken in the second. AWREADY and WREADY are high in the first cycle after
+  all seven releases, and AW and W are taken in it. The writes then complete
+  with the expected request packets and B.
 * axi_regs, axi_regs_s2 and axi_regs_s3, test_regs_reset (``dv/unit``): the
   register testbench expects PREADY low in the first cycle after each of its
   five resets, and sees it high after every one. The accesses set up in that
@@ -646,12 +688,21 @@ The weaknesses below are known.
   covered by write_response_no_data, with the same takeover of the egress.
 * RREADY and BREADY of the manager port are only checked low in the first
   cycle out of reset, because no R or B can be offered then.
-* Some unit tests still expect a transfer to be taken in the first cycle
-  after reset: AW and W in test_wrind_reset, the egress pick with RREADY and
-  BREADY high in test_cplind_reset_mid_traffic, and in the first unit tests
-  AR in test_rd_reset and AW with AWREADY high in test_wr_reset. The read path's test_rdind_reset offers
-  an AR then without checking its cycle. They check the units, and must
-  follow the unit datasheets once the ready flops of section 4.2 are placed.
+* The first unit testbenches, written with the RTL, still expect a transfer
+  in the first cycle after reset: AR in test_rd_reset, AW with AWREADY high in
+  test_wr_reset and a pick on class 0 ready in test_cpl_reset_mid_traffic.
+  They were not changed and must follow the unit datasheets once the ready
+  flops of section 4.2 are placed.
+* The second unit testbenches check their unit's readies in the first cycle
+  after reset only in their reset case, so a later change that breaks the
+  rule after the reset at the start of another case is not seen there.
+* test_cplind_reset_mid_traffic passes on the current completer, whose class
+  0 ready, RREADY and BREADY are low in the first cycle and high in the
+  second. With reset released in the middle of a cycle, as the completer
+  testbench did before, the three are already high in the cycle after the
+  release, as flops reset low would be. This was seen in one run of a copy of
+  the testbench with the old release (CPL_ENTRIES of 4, seed 1), where the
+  reset case fails its first-cycle checks, so those checks can fail.
 * A response's TDEST is checked only to lie inside the mesh, not against the
   source of its request.
 * Coverage runs one mesh test on a 2x1x1 mesh, which alone reaches the port
