@@ -585,6 +585,7 @@ async def queue_behind_closed_space(env, probe, tile, targets, base, turn, what)
     """Writes first, then reads, all ready while the class 0 space is held at
     zero; then the space opens and the order of starts is checked."""
     scope = env.dut.g_tile[tile]
+    what = "tile %d %s" % (tile, what)
     begin = env.now()
     for k in range(3):
         env.issue(tile, env.make_write(k, env.address(targets[k % len(targets)],
@@ -608,21 +609,22 @@ async def queue_behind_closed_space(env, probe, tile, targets, base, turn, what)
                 what)
 
 
-async def write_short_of_room(env, probe, tile, targets, lead):
+async def write_short_of_room(env, probe, tile, targets, lead, offset):
     """A six-beat write request waits against four beats of class 0 space,
     then ten reads arrive. The one read that has the turn after a write
     request passes it, and no other, and the write starts first when the
     space opens."""
     scope = env.dut.g_tile[tile]
-    what = "after a lone write" if lead == WRITE else "after the turn test"
+    what = "tile %d %s" % (tile, "after a lone write" if lead == WRITE else "after the turn test")
     scope.tx_space_limit.value = 4
     writes_before = len(probe.wlast)
-    env.issue(tile, env.make_write(2, env.address(7, 0x6000), 5))
+    env.issue(tile, env.make_write(2, env.address(targets[0], 0x6000 + offset), 5))
     await wait_for(env, lambda: len(probe.wlast) > writes_before, 200, "W of the long write")
     waiting = probe.wlast[-1].cycle + 8
     await at_cycle(env, waiting)
     for k in range(10):
-        env.issue(tile, env.make_read(k, env.address(targets[k % 4], 0x6800 + 0x40 * k), 2))
+        env.issue(tile, env.make_read(k, env.address(targets[k % 4],
+                                                     0x6800 + 0x40 * k + offset), 2))
     await ClockCycles(env.dut.clk_i, 300)
     opened = env.now()
     passed = [p for p in probe.class0_starts(after=waiting) if p.start < opened]
@@ -644,45 +646,67 @@ async def write_short_of_room(env, probe, tile, targets, lead):
                   % what)
 
 
-@cocotb.test(timeout_time=200, timeout_unit="us")
+@cocotb.test(timeout_time=600, timeout_unit="us")
 async def class0_turn(dut):
-    """The read requester has the class 0 turn out of reset and after a fabric
-    reset, the write requester after a read request, the two alternate while
-    both hold a packet, and a write short of room is passed by at most one
-    read."""
+    """On every tile at once: the read requester has the class 0 turn out of
+    reset and after a fabric reset, the write requester after a read request,
+    the two alternate while both hold a packet, and a write short of room is
+    passed by at most one read."""
     env = AxiEnv(dut)
     await env.start(release=False)
-    tile = 0
-    scope = dut.g_tile[tile]
-    scope.tx_space_limit.value = 0
+    tiles = list(range(env.num_tiles))
+    for tile in tiles:
+        dut.g_tile[tile].tx_space_limit.value = 0
     await env.release_reset()
-    probe = TileProbe(env, tile)
+    probes = {tile: TileProbe(env, tile) for tile in tiles}
     env.memory_latency(0, 6)
-    targets = [7, 3, 5, 6]
+
+    # Other tiles as targets, and a separate 256-byte slot of each page per tile
+    def targets(tile):
+        return [(tile + step) % env.num_tiles for step in (7, 3, 5, 6)]
+
+    def offset(tile):
+        return 0x100 * tile
+
+    async def every_tile(phase):
+        tasks = [cocotb.start_soon(phase(tile)) for tile in tiles]
+        for task in tasks:
+            await task
 
     # Out of reset, both requesters waiting
-    await queue_behind_closed_space(env, probe, tile, targets, 0x0, KIND_RD_REQ,
-                                    "out of reset")
+    await every_tile(lambda tile: queue_behind_closed_space(
+        env, probes[tile], tile, targets(tile), offset(tile), KIND_RD_REQ, "out of reset"))
 
     # One read alone hands the turn to the write requester
-    env.issue(tile, env.make_read(15, env.address(6, 0x7000), 2))
-    await env.drain()
-    scope.tx_space_limit.value = 0
-    await queue_behind_closed_space(env, probe, tile, targets, 0x8000, KIND_WR_REQ,
-                                    "after a read request")
+    async def after_read(tile):
+        env.issue(tile, env.make_read(15, env.address(targets(tile)[3], 0x7000 + offset(tile)),
+                                      2))
+        await env.drain()
+        dut.g_tile[tile].tx_space_limit.value = 0
+        await queue_behind_closed_space(env, probes[tile], tile, targets(tile),
+                                        0x8000 + offset(tile), KIND_WR_REQ,
+                                        "after a read request")
+
+    await every_tile(after_read)
 
     # A six-beat write request against four beats of space, with either turn
-    for lead in (None, WRITE):
-        if lead == WRITE:
-            env.issue(tile, env.make_write(3, env.address(5, 0x7800), 1))
-            await env.drain()
-        await write_short_of_room(env, probe, tile, targets, lead)
+    async def short_of_room(tile):
+        for lead in (None, WRITE):
+            if lead == WRITE:
+                env.issue(tile, env.make_write(3, env.address(targets(tile)[2],
+                                                              0x7800 + offset(tile)), 1))
+                await env.drain()
+            await write_short_of_room(env, probes[tile], tile, targets(tile), lead, offset(tile))
+
+    await every_tile(short_of_room)
 
     # After a fabric reset the read requester has the turn again
-    scope.tx_space_limit.value = 0
+    for tile in tiles:
+        dut.g_tile[tile].tx_space_limit.value = 0
     await env.reset()
-    await queue_behind_closed_space(env, probe, tile, targets, 0x4000, KIND_RD_REQ,
-                                    "after a fabric reset")
+    await every_tile(lambda tile: queue_behind_closed_space(
+        env, probes[tile], tile, targets(tile), 0x4000 + offset(tile), KIND_RD_REQ,
+        "after a fabric reset"))
     await env.finish()
 
 
@@ -712,6 +736,49 @@ class ApbPins:
         scope.ni_psel.value = 0
         scope.ni_penable.value = 0
         scope.ni_pwrite.value = 0
+
+    async def read(self, address: int, setup: int) -> Optional[int]:
+        """One read with its setup phase in the given cycle. Returns at the
+        edge after the access phase, so that reads can follow back to back."""
+        scope = self.scope
+        clk = self.env.dut.clk_i
+        await at_cycle(self.env, setup)
+        scope.ni_psel.value = 1
+        scope.ni_penable.value = 0
+        scope.ni_pwrite.value = 0
+        scope.ni_paddr.value = address
+        scope.ni_pstrb.value = 0
+        await RisingEdge(clk)
+        scope.ni_penable.value = 1
+        await FallingEdge(clk)
+        value = None
+        if int(scope.ni_pready.value) and not int(scope.ni_pslverr.value):
+            value = int(scope.ni_prdata.value)
+        await RisingEdge(clk)
+        scope.ni_psel.value = 0
+        scope.ni_penable.value = 0
+        return value
+
+    async def poll(self, address: int, first: int, count: int) -> List[tuple]:
+        """Back-to-back reads from setup cycle first: (setup cycle, value)."""
+        values = []
+        for index in range(count):
+            setup = first + 2 * index
+            values.append((setup, await self.read(address, setup)))
+        return values
+
+
+def visible_from(values: List[tuple], bit: int, state: int) -> Optional[set]:
+    """Cycles from which a bit can have read as state, given reads of it
+    every other cycle, or None if no read showed the change."""
+    for index, (setup, value) in enumerate(values):
+        if value is None:
+            return None
+        if (value >> bit) & 1 == state:
+            if index == 0:
+                return None
+            return {values[index - 1][0] + 1, setup}
+    return None
 
 
 def first_error(txn, kind: int) -> Dict[int, int]:
@@ -753,7 +820,7 @@ def fall_after(probe, cycle: int, limit: int = 60) -> Optional[int]:
 async def error_collisions(dut):
     """Error reports of the read and write paths in one cycle, and a
     write-one-to-clear of ERR_STATUS in the cycle of a report, placed by the
-    measured latency of each path to the interrupt."""
+    cycle in which each path's report reaches ERR_STATUS, read over APB."""
     env = AxiEnv(dut)
     await env.start()
     tile = 2
@@ -777,28 +844,83 @@ async def error_collisions(dut):
         await pins.write(regs.ERR_STATUS, value, env.now() + 2)
         await ClockCycles(clk, 4)
 
-    # Latency of each report and of the clear, seen at irq_o
+    # Cycles from the address handshake to ERR_STATUS showing the report, and
+    # from the access phase of a clear to ERR_STATUS reading zero, measured by
+    # reads every other cycle at both phases until one cycle remains
+    async def report_latency(make_txn, handshakes, bit, what):
+        candidates = None
+        for trial in range(6):
+            txn = make_txn()
+            first = env.now() + 2
+            poller = cocotb.start_soon(pins.poll(regs.ERR_STATUS, first, 24))
+            await at_cycle(env, first + 3 + trial % 2)
+            env.issue(tile, txn)
+            values = await poller
+            taken = handshake_cycle(env, handshakes, txn, what)
+            seen = visible_from(values, bit, 1)
+            await clear()
+            if taken is None or seen is None:
+                env.error("%s: ERR_STATUS did not show the report (reads %s)" % (what, values))
+                return None
+            window = {cycle - taken for cycle in seen}
+            candidates = window if candidates is None else candidates & window
+            if len(candidates) <= 1:
+                break
+        if not candidates or len(candidates) != 1:
+            env.error("%s: report cycle not resolved (%s)" % (what, candidates))
+            return None
+        return candidates.pop()
+
+    async def clear_latency_of():
+        candidates = None
+        for trial in range(4):
+            env.issue(tile, decode_read())
+            await ClockCycles(clk, 40)
+            access = env.now() + 3
+            await pins.write(regs.ERR_STATUS, 0x3, access)
+            values = await pins.poll(regs.ERR_STATUS, access + 1 + trial % 2, 6)
+            seen = visible_from([(access, 1)] + values, 0, 0)
+            if seen is None:
+                env.error("a clear of ERR_STATUS was not seen (reads %s)" % values)
+                return None
+            window = {cycle - access for cycle in seen if cycle > access}
+            candidates = window if candidates is None else candidates & window
+            if len(candidates) <= 1:
+                break
+        if not candidates or len(candidates) != 1:
+            env.error("clear cycle not resolved (%s)" % candidates)
+            return None
+        return candidates.pop()
+
+    read_latency = await report_latency(decode_read, probe.ar, 0, "DECERR read")
+    write_latency = await report_latency(unsupported_write, probe.aw, 1, "SLVERR write")
+    clear_latency = await clear_latency_of()
+    env.log.info("cycles to ERR_STATUS: read report %s, write report %s, clear %s",
+                 read_latency, write_latency, clear_latency)
+    if None in (read_latency, write_latency, clear_latency):
+        await env.apb_write(tile, regs.ERR_STATUS, 0x7)
+        await env.finish()
+        return
+
+    # irq_o follows ERR_STATUS AND IRQ_ENABLE in the same cycle
     env.issue(tile, decode_read())
     await ClockCycles(clk, 40)
     taken = probe.ar[-1].cycle
-    rise = rise_after(probe, taken)
-    read_latency = None if rise is None else rise - taken
+    if rise_after(probe, taken) != taken + read_latency:
+        env.error("irq_o rose in cycle %s, ERR_STATUS showed the read report from cycle %d"
+                  % (rise_after(probe, taken), taken + read_latency))
     access = env.now() + 3
     await pins.write(regs.ERR_STATUS, 0x3, access)
     await ClockCycles(clk, 10)
-    fall = fall_after(probe, access)
-    clear_latency = None if fall is None else fall - access
+    if fall_after(probe, access) != access + clear_latency:
+        env.error("irq_o fell in cycle %s, ERR_STATUS read zero from cycle %d"
+                  % (fall_after(probe, access), access + clear_latency))
     env.issue(tile, unsupported_write())
     await ClockCycles(clk, 40)
     taken = probe.aw[-1].cycle
-    rise = rise_after(probe, taken)
-    write_latency = None if rise is None else rise - taken
-    env.log.info("cycles to irq_o: read report %s, write report %s, clear %s",
-                 read_latency, write_latency, clear_latency)
-    if None in (read_latency, write_latency, clear_latency):
-        env.error("irq_o did not follow a report or a clear")
-        await env.finish()
-        return
+    if rise_after(probe, taken) != taken + write_latency:
+        env.error("irq_o rose in cycle %s, ERR_STATUS showed the write report from cycle %d"
+                  % (rise_after(probe, taken), taken + write_latency))
     await clear()
 
     # Read and write reports swept across each other
@@ -959,3 +1081,50 @@ async def unmatched_response(dut):
 
     scope.rx_inject.value = 0
     await env.finish()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def write_response_no_data(dut):
+    """A write response packet of one beat, TLAST on its header, is dropped
+    and counted whether or not its tag is outstanding. The outstanding write
+    keeps its record and tag and completes with its own response."""
+    env = AxiEnv(dut)
+    await env.start()
+    tile, server = 6, 1
+    scope = dut.g_tile[tile]
+    probe = TileProbe(env, tile)
+    model = env.model.regs[tile]
+    source = coord_node(*tile_coord(server, env.mesh))
+    await env.apb_write(tile, regs.IRQ_ENABLE, 0x4)
+
+    # One write left outstanding at a slow memory
+    env.memories[server].latency = (400, 420)
+    write = Tracked(env, probe, "write", tile, env.make_write(6, env.address(server, 0x400), 2))
+    await wait_for(env, lambda: len(probe.class0_starts()) >= 1, 200, "write request")
+    write_tag = next(p.tag for p in probe.sent if p.kind == KIND_WR_REQ)
+    await ClockCycles(dut.clk_i, 20)
+    if int(dut.mesh_m_axis_tvalid.value) >> tile & 1:
+        env.error("the node offered a packet when the egress was taken over")
+    scope.rx_inject.value = 1
+
+    cases = [("one-beat write response to the outstanding tag", write_tag),
+             ("one-beat write response to a free tag", (write_tag + 1) % 32)]
+    for what, tag in cases:
+        await inject(env, tile, [response_header(KIND_WR_RSP, tag)], source)
+        model.unmatched(tag, source, 1)
+        await ClockCycles(dut.clk_i, 10)
+        status = await env.apb_read(tile, regs.OUTSTANDING)
+        if (status >> 8) & 0x1F != 1:
+            env.error("%s: OUTSTANDING reads 0x%x, expected one write record" % (what, status))
+        tags = await env.apb_read(tile, regs.TAGS_IN_USE)
+        if (tags >> 8) & 0x3F != 1:
+            env.error("%s: TAGS_IN_USE reads 0x%x, expected one write tag" % (what, tags))
+        if [h for h in probe.b if h.ident == write.txn.id]:
+            env.error("%s: B given before the write's own response arrived" % what)
+        await env.check_registers(tile, idle=False)
+
+    scope.rx_inject.value = 0
+    await env.finish()
+    if write.resolve() and write.responses[0].start <= write.requests[0].start:
+        env.error("write response seen before its request")
+    env.check()
