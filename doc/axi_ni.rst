@@ -320,7 +320,9 @@ the two is non-modifiable or both lie in the same 4 KB page. The wait ends
 when the last beat of the earlier transaction's last response packet has
 arrived, which can be before its R or B. The wait holds the address handshake
 of that channel, so later transactions of that channel, of any ID, also wait
-behind it. Parts of one INCR or WRAP transaction do not wait on each other.
+behind it. At zero load the held transaction's first request beat is offered
+at the node ingress a fixed number of cycles after that last response beat
+(section 10). Parts of one INCR or WRAP transaction do not wait on each other.
 Section 5.1 gives the FIXED write rule.
 
 6.4 Locally answered transactions
@@ -555,10 +557,26 @@ and a beat taken at the node egress reaches its unit in that cycle.
                      egress, its data beats following at once
    Write return      Header of the response to the last part of a   BVALID                      3
                      write taken at the node egress
+   Held read         Last beat (TLAST) of the last response packet  First request beat of the   4
+                     of the earlier read taken at the node egress   held read offered at the
+                                                                    node ingress (TVALID)
+   Held write        Last beat (TLAST) of the last response packet  First request beat of the   3 + B
+                     of the earlier write taken at the node egress  held write offered at the
+                                                                    node ingress (TVALID)
    ================  =============================================  ==========================  ======
 
 A W beat taken in the same cycle as its AW, with the later beats of the part
 following without a gap, delays the write request packet by one more cycle.
+
+The held rows apply to a transaction that waits on a same-ID hazard (section
+6.3) behind one earlier transaction, with its AR or AW taken by cycle t. A
+held write must have the W beats of its first part offered from cycle t on
+without a gap, and B is the number of beats in that part (1 to 5). The write
+takes an extra stage because W beats enter the staging buffer only after the
+AW has left its wait, and the part is sent once all B beats are staged
+(section 6.5). Its wait ends one cycle earlier than that of a read, because a
+write response is matched on its header beat, so a held write of one beat
+leaves after 4 cycles like a read.
 
 Between the two interfaces the fabric adds F = 3(D+1) + 4 cycles from the
 first beat taken at the source node's ingress to the first beat offered at the
@@ -573,7 +591,10 @@ cycle. End to end at zero load, for one part:
 
 At D = 2 and M = 4, for example, a read shows RVALID 42 cycles after its AR
 handshake. The zero-load test of the interface's verification (make -C dv/axi
-test TEST=zero_load) measures every leg of the table and both sums.
+test TEST=zero_load) measures every other leg of the table and both sums. No
+test measures the two held rows yet. The hazard test (make -C dv/axi test
+TEST=hazard_hold) checks only that the held transaction leaves after the
+earlier response has arrived.
 
 11 Concurrent events
 ====================
