@@ -124,11 +124,6 @@ REGRESSION      += $(NODE_REGRESSION)
 # with a line in the known-issues list of the test plan
 KNOWN_ISSUES ?=
 
-# Both offer a transfer in the first cycle out of reset and expect TREADY and
-# PREADY low in that cycle and the transfer taken in the second
-KNOWN_ISSUES += reset_first_cycle_2x2x2_1_1_1_0
-KNOWN_ISSUES += node_first_cycle_2x2x2_1_1_1_0
-
 # Performance runs on 4x4x4, outside the regression because each takes minutes
 # (make perf). The saturation runs print the bandwidth-loss breakdown.
 PERF_RUNS := \

@@ -187,19 +187,13 @@ FILES_axiregs   := $(AXI_REGS_FILES)
 
 # Test cases that fail against the specification and stay in as known issues,
 # each listed with its reason in the unit test section of the documentation.
-# Entries are run/case. axi_regs_lone checks that PREADY is high in the first
-# cycle out of reset, which the AXI5 NI datasheet (section 9.1) has low.
-KNOWN_ISSUES ?= axi_regs_lone
-KNOWN_ISSUES += axi_regs_lone_s2 axi_regs_lone_s3
+# Entries are run/case.
+KNOWN_ISSUES ?=
 
 # test_wr_chain sweeps a same-ID AW over the cycles around the B handshake of
 # the write before, and no longer sees the two meet: an AW taken in the cycle
 # of that B moves the B one cycle later.
 KNOWN_ISSUES += axi_wr_default/test_wr_chain axi_wr_mid/test_wr_chain
-
-# test_regs_reset offers accesses in the first cycle out of reset and expects
-# PREADY low in that cycle, which the register block does not yet do.
-KNOWN_ISSUES += axi_regs/test_regs_reset axi_regs_s2/test_regs_reset axi_regs_s3/test_regs_reset
 
 # test_rdind_reset and test_wrind_reset offer AR, and AW with W, in the first
 # cycle out of reset and expect ARREADY, AWREADY and WREADY low in that cycle
