@@ -529,15 +529,6 @@ shows that a head of the port never waits.
 
 The runs below fail and stay in as known issues of their makefiles.
 
-* axi_wr_default and axi_wr_mid, test_wr_chain (``dv/unit``): the write
-  path's first unit test sweeps a same-ID AW over the cycles around the B
-  handshake of the write before it, to see an allocation meet a release in
-  the order chain. Since the write path was changed to hold AWREADY with
-  every record in use and to end the hazard wait on the last response beat,
-  an AW taken in the cycle of that B moves the B one cycle later, so the
-  sweep no longer sees the two meet. The cause of that cycle
-  has not been traced. The same-cycle release of the chain is still met in
-  the axi_wr_small run and proved by the order chain's proof.
 * axi_regs_lone (``dv/unit``): an APB access phase without a setup phase is
   ignored by the register block, as datasheet section 9.1 says, but the
   block's APB assumption (``m_apb_enable_after_setup``) reports it as a

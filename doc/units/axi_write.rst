@@ -373,7 +373,9 @@ otherwise.
                           reordering
    test_wr_chain          A same-ID write taken 0 to 23 cycles after an earlier one, so that
                           one allocation falls in the cycle of the earlier write's B handshake;
-                          B order and completion
+                          B order and completion, and the earlier write's B at the same
+                          distance from its AW in every step. Responses start without a
+                          random gap here, so that the sweep keeps exact timing
    test_wr_latency        The zero-load counts of section 2.4
    test_wr_reset          Reset after 150 cycles of traffic, readies and valids low in reset,
                           an AW taken in the first cycle after reset, then a clean write

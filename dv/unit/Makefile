@@ -166,11 +166,6 @@ FILES_axiregs   := $(AXI_REGS_FILES)
 # the register block's APB assumption reports as a failure.
 KNOWN_ISSUES ?= axi_regs_lone
 
-# test_wr_chain sweeps a same-ID AW over the cycles around the B handshake of
-# the write before, and no longer sees the two meet: an AW taken in the cycle
-# of that B moves the B one cycle later.
-KNOWN_ISSUES += axi_wr_default/test_wr_chain axi_wr_mid/test_wr_chain
-
 UNITS     := $(if $(strip $(UNIT)),$(UNIT),route alloc sideband axird axirdind axiwr axiwrind cpl cplind axiregs)
 fields     = $(subst :, ,$(1))
 RUNS      := $(foreach u,$(UNITS),$(RUNS_$(u)))

@@ -112,6 +112,7 @@ class Write:
         self.last_response_cycle = None
         self.response_cycles = {}
         self.done = False
+        self.b_cycle = None
 
     def expected_b(self):
         if self.local is not None:
@@ -136,7 +137,8 @@ class Part:
 # -----------------------------------------------------------------------------
 class WriteEnv:
     def __init__(self, dut, name, aw_gap=0.2, w_gap=0.2, b_stall=0.2, req_stall=0.2,
-                 reorder=4, rsp_delay=(0, 30), resp_mix=(90, 5, 5), admission=False):
+                 reorder=4, rsp_delay=(0, 30), resp_mix=(90, 5, 5), admission=False,
+                 rsp_take=0.8):
         self.dut = dut
         self.log = dut._log
         self.rng = make_rng(name)
@@ -155,6 +157,7 @@ class WriteEnv:
         self.rsp_delay = rsp_delay
         self.resp_mix = resp_mix
         self.admission = admission
+        self.rsp_take = rsp_take
         self.checks = Mismatches(self.log, name)
         self.cycle = 0
         self.aw_todo = collections.deque()
@@ -384,7 +387,8 @@ class WriteEnv:
                 self.rsp_cur = list(self.rsp_extra.popleft())
             else:
                 ready = [item for item in self.pending_rsp if item[0] <= self.cycle]
-                if ready and self.rng.random() < 0.8:
+                # A take of 1.0 draws nothing, so that a sweep keeps exact timing
+                if ready and (self.rsp_take >= 1.0 or self.rng.random() < self.rsp_take):
                     window = ready[:self.reorder]
                     item = self.rng.choice(window)
                     self.pending_rsp.remove(item)
@@ -440,6 +444,7 @@ class WriteEnv:
                 % (write.number, int(d.s_axi_btrace_o.value), trace))
         c.check(int(d.s_axi_bidunq_o.value) == write.idunq, "write %d BIDUNQ" % write.number)
         write.done = True
+        write.b_cycle = self.cycle
         self.b_count += 1
 
     def step_err(self, d):
@@ -633,12 +638,15 @@ async def test_wr_random(dut):
 async def test_wr_chain(dut):
     """Same-ID writes allocated around the cycle of the previous write's B."""
     env = await prepared(dut, "chain", aw_gap=0.0, w_gap=0.0, b_stall=0.0, req_stall=0.0,
-                         rsp_delay=(6, 6), reorder=1)
+                         rsp_delay=(6, 6), reorder=1, rsp_take=1.0)
     # The second write goes to another node, so no hazard holds it, and its AW
     # is swept over the cycles around the first write's B handshake
+    firsts = []
     for delay in range(24):
-        env.add(Write(env, awid=1, addr=node_addr(env, (1, 0, 0), 0x100), length=0, size=5,
-                      burst=INCR))
+        first = Write(env, awid=1, addr=node_addr(env, (1, 0, 0), 0x100), length=0, size=5,
+                      burst=INCR)
+        firsts.append(first)
+        env.add(first)
         for _ in range(delay):
             await FallingEdge(dut.clk_i)
             env.step()
@@ -650,6 +658,9 @@ async def test_wr_chain(dut):
     env.checks.check(env.b_count == 48, "B count %d" % env.b_count)
     env.log.info("chain: %d allocations in the cycle of a B handshake", env.alloc_meets_done)
     env.checks.check(env.alloc_meets_done > 0, "no allocation met a B handshake")
+    # The first write's B keeps its distance from its AW wherever the second AW falls
+    spans = sorted(set(w.b_cycle - w.accepted for w in firsts))
+    env.checks.check(len(spans) == 1, "first B at %s cycles after its AW" % spans)
     env.checks.finish()
 
 
