@@ -51,27 +51,39 @@ module sw_axi_rd_req
   // --------------------------------------------------------------------------
   // AR register
   // --------------------------------------------------------------------------
+  logic          ar_open_q;
   logic          ar_valid_q;
   sw_axi_rd_ar_t ar_q;
   logic          ar_take;
+  logic          ar_accept;
   logic          record_free;
 
-  assign record_free     = !(&rec_busy_i);
-  // Low in reset, so that no AR is taken before the records are cleared
-  assign s_axi_arready_o = rst_ni && !ar_valid_q && record_free;
+  // ARREADY comes from a flop reset low, so the first AR can be taken in the
+  // second cycle out of reset. Reset itself never reaches the logic.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_open_q <= 1'b0;
+    end else begin
+      ar_open_q <= 1'b1;
+    end
+  end
 
+  assign record_free     = !(&rec_busy_i);
+  assign s_axi_arready_o = ar_open_q && !ar_valid_q && record_free;
+  assign ar_accept       = s_axi_arvalid_i && s_axi_arready_o;
+
+  // Accept and take never meet, and each register below is written with one
+  // selected value, so synthesis builds no case with an undefined arm
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_valid_q <= 1'b0;
-    end else if (s_axi_arvalid_i && s_axi_arready_o) begin
-      ar_valid_q <= 1'b1;
-    end else if (ar_take) begin
-      ar_valid_q <= 1'b0;
+    end else if (ar_accept || ar_take) begin
+      ar_valid_q <= ar_accept;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (s_axi_arvalid_i && s_axi_arready_o) begin
+    if (ar_accept) begin
       ar_q.id     <= s_axi_arid_i;
       ar_q.addr   <= s_axi_araddr_i;
       ar_q.len    <= s_axi_arlen_i;
@@ -241,45 +253,44 @@ module sw_axi_rd_req
   assign size_mask = (OFFSET_W'(1) << cut_size_q) - 1'b1;
   assign next_offset = (cut_addr_q[OFFSET_W-1:0] & ~size_mask) + (OFFSET_W'(part_beats) << cut_size_q);
 
+  // Offset and run after a part. At the wrap boundary the rest starts at the
+  // lower boundary.
+  logic                cut_start;
+  logic [OFFSET_W-1:0] step_offset;
+  logic [ BEATS_W-1:0] step_run;
+
+  assign cut_start = ar_take && !local_err;
+  assign step_run = (run_after == '0) ? left_after : run_after;
+  assign step_offset = (run_after == '0) ? cut_lower_q :
+      ((cut_part_burst_q == BURST_FIXED) ? cut_addr_q[OFFSET_W-1:0] : next_offset);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cut_valid_q <= 1'b0;
-    end else if (ar_take && !local_err) begin
-      cut_valid_q <= 1'b1;
-    end else if (part_send && part_last) begin
-      cut_valid_q <= 1'b0;
+    end else if (cut_start || (part_send && part_last)) begin
+      cut_valid_q <= cut_start;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (ar_take && !local_err) begin
-      cut_rec_q        <= free_record;
-      cut_addr_q       <= ar_q.addr;
-      cut_lower_q      <= ar_q.addr[OFFSET_W-1:0] & ~wrap_mask;
-      cut_run_q        <= start_run;
-      cut_left_q       <= ar_beats;
-      cut_seq_q        <= '0;
-      cut_part_burst_q <= start_part_burst;
-      cut_size_q       <= ar_q.size;
-      cut_cache_q      <= ar_q.cache;
-      cut_prot_q       <= ar_q.prot;
-      cut_qos_q        <= ar_q.qos;
-      cut_region_q     <= ar_q.region;
-      cut_trace_q      <= ar_q.trace;
-      cut_node_q       <= ar_node;
-    end else if (part_send) begin
-      cut_left_q <= left_after;
-      cut_seq_q  <= cut_seq_q + 1'b1;
-      if (run_after == '0) begin
-        // Wrap boundary reached, the rest starts at the lower boundary
-        cut_run_q                <= left_after;
-        cut_addr_q[OFFSET_W-1:0] <= cut_lower_q;
-      end else begin
-        cut_run_q <= run_after;
-        if (cut_part_burst_q != BURST_FIXED) begin
-          cut_addr_q[OFFSET_W-1:0] <= next_offset;
-        end
-      end
+    if (cut_start || part_send) begin
+      cut_addr_q[OFFSET_W-1:0] <= cut_start ? ar_q.addr[OFFSET_W-1:0] : step_offset;
+      cut_run_q                <= cut_start ? start_run : step_run;
+      cut_left_q               <= cut_start ? ar_beats : left_after;
+      cut_seq_q                <= cut_start ? '0 : cut_seq_q + 1'b1;
+    end
+    if (cut_start) begin
+      cut_rec_q                         <= free_record;
+      cut_addr_q[AXI_ADDR_W-1:OFFSET_W] <= ar_q.addr[AXI_ADDR_W-1:OFFSET_W];
+      cut_lower_q                       <= ar_q.addr[OFFSET_W-1:0] & ~wrap_mask;
+      cut_part_burst_q                  <= start_part_burst;
+      cut_size_q                        <= ar_q.size;
+      cut_cache_q                       <= ar_q.cache;
+      cut_prot_q                        <= ar_q.prot;
+      cut_qos_q                         <= ar_q.qos;
+      cut_region_q                      <= ar_q.region;
+      cut_trace_q                       <= ar_q.trace;
+      cut_node_q                        <= ar_node;
     end
   end
 
@@ -310,15 +321,11 @@ module sw_axi_rd_req
       header_valid_q <= 1'b0;
       zero_valid_q   <= 1'b0;
     end else begin
-      if (part_send) begin
-        header_valid_q <= 1'b1;
-      end else if (header_sent) begin
-        header_valid_q <= 1'b0;
+      if (part_send || header_sent) begin
+        header_valid_q <= part_send;
       end
-      if (header_sent) begin
-        zero_valid_q <= 1'b1;
-      end else if (req_ready_i) begin
-        zero_valid_q <= 1'b0;
+      if (req_ready_i) begin
+        zero_valid_q <= header_sent;
       end
     end
   end
@@ -374,5 +381,8 @@ module sw_axi_rd_req
   `SW_COVER(c_tags_exhausted, cut_valid_q && header_free && !tag_free)
   `SW_ASSERT_KNOWN(a_req_valid_known, req_valid_o)
   `SW_ASSERT_KNOWN(a_arready_known, s_axi_arready_o)
+
+  // Checked through reset, so the reset term is part of the property
+  `SW_ASSERT(a_arready_reset, !rst_ni || $rose(rst_ni) |-> !s_axi_arready_o, clk_i, 1'b1)
 
 endmodule

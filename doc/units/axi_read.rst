@@ -37,7 +37,10 @@ connects them.
 
 The requester has three registers in a row, as the table below shows. The AR
 register accepts a transaction only while it is empty and a record is free,
-so ``s_axi_arready_o`` depends on registers and on ``rst_ni`` alone.
+and only after a flop cleared by reset has been set at the first clock edge
+after reset. ``s_axi_arready_o`` therefore depends on registers alone, is
+low in reset and in the first cycle out of reset, and can first be high in
+the second.
 
 .. table:: Requester stages
 
@@ -253,6 +256,8 @@ checks of their control outputs.
    Assertion                   Checks
    ==========================  =============================================================
    a_ar_handshake              ARVALID held and AR payload stable until ARREADY
+   a_arready_reset             ARREADY low in reset and in the first cycle out of reset
+                               (checked through reset)
    a_r_handshake               RVALID held and R payload stable until RREADY
    a_req_handshake             Request beat held until accepted
    a_req_no_bubble             Valid stays high from the header to the last request beat
@@ -294,8 +299,9 @@ selects Verilator). The tests are listed below.
    test_rd_throughput            64 bursts of 16 beats on four IDs, responses sent at once and
                                  60 cycles after their request
    test_rd_unmatched             Unknown tag, wrong length, wrong kind and a duplicate response
-   test_rd_reset                 Reset in mid-traffic with every port closed, and an AR taken
-                                 in the first cycle after reset
+   test_rd_reset                 Reset in mid-traffic with every port closed, then an AR
+                                 offered in the first cycle out of reset, not taken there and
+                                 taken in the second
    test_rd_chain_reuse           A record number reused at once by the same ID while its
                                  successor waits
    test_rd_tag_order             Two bursts longer than the tag pool, the later one answered

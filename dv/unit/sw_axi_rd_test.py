@@ -736,7 +736,7 @@ async def test_rd_unmatched(dut):
 
 @cocotb.test(timeout_time=250, timeout_unit="us")
 async def test_rd_reset(dut):
-    """Reset in mid-traffic, ports closed in reset, AR taken in the first cycle after."""
+    """Reset in mid-traffic, ports closed in reset, AR offered in the first cycle after."""
     env = await random_traffic_start(dut, "reset")
     await env.run_until(lambda: len(env.completed) >= 5 and env.waiting)
     await FallingEdge(dut.clk_i)
@@ -750,7 +750,8 @@ async def test_rd_reset(dut):
         for signal in ("s_axi_arready", "s_axi_rvalid", "req_valid", "err_req_valid",
                        "err_rsp_valid", "records_used", "tags_used"):
             assert read_int(getattr(dut, signal)) == 0, "%s high in reset" % signal
-    # Fresh environment; the first AR is presented as reset ends
+    # Fresh environment. The first AR is offered in the first cycle out of
+    # reset, in which ARREADY is still low, and is taken in the second.
     env = ReadEnv(dut, make_rng("reset_after"))
     node = coord(1, 1, 1)
     env.read(6, address(node, 0x240), 9, 5, INCR)
@@ -759,7 +760,9 @@ async def test_rd_reset(dut):
     dut.rst_ni.value = 1
     await Timer(1, unit="ns")
     env.cycle_work()
-    assert env.accepted, "AR not accepted in the first cycle after reset"
+    assert not env.accepted, "AR taken in the first cycle out of reset"
+    await env.step()
+    assert env.accepted and env.accepted[0]["cycle"] == 2, "AR not taken in the second cycle"
     await env.drain()
     assert [a["addr"] for a in env.completed] == [address(node, 0x240), address(node, 0x480)]
     check_parts(env, env.accepted, env.requests)
