@@ -97,6 +97,7 @@ module sw_axi_wr_ret
   sw_axi_kind_e                     check_kind_q;
   logic            [     TAG_W-1:0] check_tag_q;
   logic            [PART_LEN_W-1:0] check_len_q;
+  logic                             check_runt_q;
   sw_axi_resp_e                     check_resp_q;
   logic                             check_trace_q;
   sw_coord_t                        check_node_q;
@@ -116,6 +117,7 @@ module sw_axi_wr_ret
       check_kind_q    <= KIND_RD_REQ;
       check_tag_q     <= '0;
       check_len_q     <= '0;
+      check_runt_q    <= 1'b0;
       check_resp_q    <= RESP_OKAY;
       check_trace_q   <= 1'b0;
       check_node_q    <= '0;
@@ -128,6 +130,7 @@ module sw_axi_wr_ret
         check_kind_q  <= rsp_hdr.kind;
         check_tag_q   <= rsp_hdr.tag;
         check_len_q   <= rsp_hdr.len;
+        check_runt_q  <= rsp_beat_i.last;
         check_resp_q  <= rsp_hdr.resp[0];
         check_trace_q <= rsp_hdr.trace[0];
         check_node_q  <= rsp_beat_i.node;
@@ -144,8 +147,10 @@ module sw_axi_wr_ret
 
   assign check_tag_ok = (int'(check_tag_q) < WR_TAGS);
   assign check_tag = TAG_IDX_W'(check_tag_q);
+  // A response without its data beat (TLAST on the header) is dropped like
+  // an unknown tag, and its tag stays outstanding
   assign matched = check_tag_ok && tag_busy_q[check_tag] && (check_kind_q == KIND_WR_RSP) &&
-      (check_len_q == '0);
+      (check_len_q == '0) && !check_runt_q;
   assign answer_valid = check_valid_q && matched;
   assign unmatched = check_valid_q && !matched;
   assign answer_record = tag_record_q[check_tag];
@@ -469,6 +474,9 @@ module sw_axi_wr_ret
   // A response that no outstanding part expects means a fault upstream, and
   // it is dropped. A test of the drop path turns this check off.
   `SW_ASSERT(a_rsp_matched, check_valid_q |-> matched)
+
+  // A one-beat response is counted and touches no tag or record
+  `SW_ASSERT(a_runt_dropped, rsp_head && rsp_beat_i.last |=> unmatched && !answer_valid)
 
   // Per-ID order of B: no older record of the same ID may still be valid
 `ifndef SYNTHESIS

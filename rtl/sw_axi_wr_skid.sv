@@ -19,6 +19,7 @@ module sw_axi_wr_skid #(
     output logic [WIDTH-1:0] data_o
 );
 
+  logic             open_q;
   logic             out_valid_q;
   logic [WIDTH-1:0] out_data_q;
   logic             spill_valid_q;
@@ -27,12 +28,21 @@ module sw_axi_wr_skid #(
   logic             pop;
   logic             out_load;
 
-  // Ready depends on the spill register and the hold, and is low in reset.
-  // The hold must come from registers, so that no input reaches ready_o.
-  // With READY_ON_POP a full buffer also takes a beat while its output entry
-  // leaves, so ready_i reaches ready_o and must come from registers too.
+  // Ready depends on the spill register and the hold, and opens in the
+  // second cycle out of reset. The hold must come from registers, so that no
+  // input reaches ready_o. With READY_ON_POP a full buffer also takes a beat
+  // while its output entry leaves, so ready_i reaches ready_o and must come
+  // from registers too.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+    end else begin
+      open_q <= 1'b1;
+    end
+  end
+
   assign pop      = out_valid_q && ready_i;
-  assign ready_o  = rst_ni && !hold_i && (!spill_valid_q || (READY_ON_POP && pop));
+  assign ready_o  = open_q && !hold_i && (!spill_valid_q || (READY_ON_POP && pop));
   assign push     = valid_i && ready_o;
   assign out_load = pop || !out_valid_q;
 
@@ -69,5 +79,8 @@ module sw_axi_wr_skid #(
   `SW_ASSERT_HANDSHAKE(a_out_hold, valid_o, ready_i, data_o)
   `SW_ASSERT(a_spill_only_when_full, spill_valid_q |-> out_valid_q)
   `SW_ASSERT(a_push_into_full, push && spill_valid_q |-> pop)
+
+  // Checked through reset, so the reset term is part of the property
+  `SW_ASSERT(a_ready_reset, !rst_ni || $rose(rst_ni) |-> !ready_o, clk_i, 1'b1)
 
 endmodule

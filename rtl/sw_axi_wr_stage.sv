@@ -51,7 +51,10 @@ module sw_axi_wr_stage
   // next is injected; a one-beat tail part would otherwise stall W.
   localparam int unsigned NUM_SLOTS = 3;
   localparam int unsigned SLOT_W = $clog2(NUM_SLOTS);
-  localparam int unsigned RAM_DEPTH = NUM_SLOTS * WR_PART_BEATS;
+  // One entry beyond the slots rounds the depth up to a power of two. Every
+  // read address then selects a defined entry, which the equivalence check
+  // needs.
+  localparam int unsigned RAM_DEPTH = 1 << $clog2(NUM_SLOTS * WR_PART_BEATS);
   localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
   localparam int unsigned W_PAYLOAD_W = AXI_DATA_W + AXI_STRB_W + 1;
   localparam logic [SLOT_W-1:0] LAST_SLOT = SLOT_W'(NUM_SLOTS - 1);
@@ -210,15 +213,15 @@ module sw_axi_wr_stage
       send_slot_q   <= '0;
       send_active_q <= 1'b0;
       send_beat_q   <= '0;
-    end else if (head_go) begin
-      send_active_q <= 1'b1;
-      send_beat_q   <= '0;
-    end else if (data_go) begin
-      if (data_last) begin
-        send_active_q <= 1'b0;
-        send_slot_q   <= next_slot(send_slot_q);
-      end else begin
-        send_beat_q <= send_beat_q + PART_LEN_W'(1);
+    end else begin
+      if (head_go || (data_go && data_last)) begin
+        send_active_q <= head_go;
+      end
+      if (head_go || (data_go && !data_last)) begin
+        send_beat_q <= head_go ? '0 : send_beat_q + PART_LEN_W'(1);
+      end
+      if (data_go && data_last) begin
+        send_slot_q <= next_slot(send_slot_q);
       end
     end
   end
@@ -305,15 +308,14 @@ module sw_axi_wr_stage
       out_len_q   <= '0;
     end else if (out_load) begin
       out_valid_q <= head_go || data_go;
+      if (head_go || data_go) begin
+        out_beat_q.data <= head_go ? AXI_DATA_W'(head_hdr) : ram_rd_data;
+        out_beat_q.last <= !head_go && data_last;
+      end
       if (head_go) begin
-        out_beat_q.data      <= head_hdr;
-        out_beat_q.last      <= 1'b0;
         out_beat_q.node      <= send_node;
         out_beat_q.msg_class <= CLASS_REQ;
         out_len_q            <= PKT_LEN_W'(send_hdr.len) + PKT_LEN_W'(2);
-      end else if (data_go) begin
-        out_beat_q.data <= ram_rd_data;
-        out_beat_q.last <= data_last;
       end
     end
   end

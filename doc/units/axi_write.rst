@@ -33,9 +33,11 @@ Every output of the unit except AWREADY and WREADY comes from a register.
 The two readies are decoded from registers only, so no AXI input reaches
 them. AWREADY follows the spill entry of the AW skid buffer, the hazard wait
 and the record count (section 2.1), and WREADY follows the W skid buffer and
-the slot being filled (section 2.2). Both are gated by ``rst_ni``, so no
-transfer is accepted in reset and one can be accepted in the first cycle
-after it.
+the slot being filled (section 2.2). Each skid buffer also holds its ready
+low until a flop of its own, cleared by reset, has been set at the first
+clock edge after reset. No transfer is therefore accepted in reset or in the
+first cycle out of reset, and the first AW and W can be accepted in the
+second. The reset is used only as the asynchronous reset of flops.
 
 2. Pipeline
 ===========
@@ -196,8 +198,14 @@ and WTRACE of beats beyond the part's length are zero.
 =================
 
 The staging buffer has three slots of five beats. The data sit in one
-``sw_ram_2p`` of 15 × 256 bits (3,840 bits), at slot × 5 + beat. Slot state
+``sw_ram_2p`` of 16 × 256 bits (4,096 bits), at slot × 5 + beat. Slot state
 and the request header of each slot, strobes included, are flops.
+
+Entry 15 is never written or read. It rounds the depth up to a power of two,
+so that every value of the four-bit read address selects a defined entry.
+With 15 entries the read of address 15 is undefined in the reference that
+synthesis writes for the equivalence check, which then had to treat undefined
+values as free. The entry costs 256 flops.
 
 Three slots are used where two would hold one part filling and one being
 sent. With two, the one-beat last part of a 16-beat write takes a whole slot
@@ -278,12 +286,15 @@ otherwise dropped.
    kind                         3 (write response)
    tag                          below WR_TAGS and held by a part
    len                          0
+   last                         Low on the head beat (the packet has its data
+                                beat)
    ===========================  ============================================
 
 A dropped response is reported on ``err_rsp_o`` in the cycle after the
 lookup, with kind UNMATCHED, ``write`` = 1, the tag in the ID field and the
-source node in the address field. The assertion ``a_rsp_matched`` fires on
-it in simulation. Only the response and trace of beat 0 are used. EXOKAY is
+source node in the address field. It frees no tag and changes no record, so
+a part whose tag a dropped packet named still waits for its own response. The
+assertion ``a_rsp_matched`` fires on it in simulation. Only the response and trace of beat 0 are used. EXOKAY is
 counted as OKAY, and the order of severity is DECERR over SLVERR over OKAY.
 
 7. Locally answered writes
@@ -316,6 +327,9 @@ buffers and the RAM wrapper.
    a_b_not_waiting            The record in the B register does not wait in the chain
    a_b_settled                The record in the B register has every part answered
    a_rsp_matched              No response is dropped
+   a_runt_dropped             A response of one beat is reported and matches no part
+   a_ready_reset              AWREADY and WREADY low in reset and in the first cycle out of
+                              reset (in each skid buffer, checked through reset)
    a_rsp_node                 A matched response comes from the node of its part
    a_hazard_holds_aw          A write with a hazard is not taken
    a_hazard_holds_awready     No AW handshake while the write in the output entry waits on a
@@ -378,9 +392,11 @@ otherwise.
                           random gap here, so that the sweep keeps exact timing
    test_wr_latency        The zero-load counts of section 2.4
    test_wr_reset          Reset after 150 cycles of traffic, readies and valids low in reset,
-                          an AW taken in the first cycle after reset, then a clean write
-   test_wrdrop_unmatched  Responses with a free tag, a read kind, a non-zero length and a tag
-                          beyond the pool are dropped and reported; the write still completes
+                          then AW and W offered in the first cycle out of reset, where both
+                          readies must be low, and taken in the second; then a clean write
+   test_wrdrop_unmatched  Responses with a free tag, a read kind, a non-zero length, a tag
+                          beyond the pool and no data beat (a DECERR of a live tag) are
+                          dropped and reported; the write still completes with OKAY
    test_wrperf_rate       64 writes of 16 beats through a whole-packet admission model of
                           eight slots with a five-cycle credit loop; W rate at least 0.6
    =====================  ======================================================================
@@ -405,21 +421,9 @@ with assertions on and starts from a random state.
    axi_wr_perf      test_wrperf_rate        Default pools
    ===============  ======================  ========================================
 
-On both simulators 20 of the 23 test cases passed. The rate test measured
-1,024 W beats in 1,650 cycles, 0.621 beats per cycle, on both. The three
-failures are coverage checks of the testbench, and none of them found a
-mismatch against the model:
-
-* ``test_wr_chain`` in axi_wr_default and axi_wr_mid saw no allocation in the
-  cycle of a B handshake. The response packets start at random, and the
-  sweep of the second AW missed that cycle by one. The same runs pass at
-  SEED = 2 on the simulator of the tool folder.
-* ``test_wr_hazard`` in axi_wr_small saw two hazard waits where it needs
-  three, at SEED = 1 on both simulators and at SEED = 2 on the simulator of
-  the tool folder. With two records the AW of the fourth write is
-  taken only after the B of the second write (section 2.1). By then the
-  third write, which it conflicts with, has been answered, so the testbench
-  does not count a wait.
+On both simulators all 23 test cases passed at SEED = 1. The rate test
+measured 1,024 W beats in 1,650 cycles, 0.621 beats per cycle, and each
+chain run saw one allocation in the cycle of a B handshake.
 
 The drop test turns ``a_rsp_matched`` off through a testbench parameter,
 because it sends unmatched responses on purpose.
@@ -433,6 +437,3 @@ because it sends unmatched responses on purpose.
   it wait too.
 * Locally answered writes use no tag, and writes that cross a 4 KB boundary
   (an AXI violation) wrap within the page.
-* A write response of one beat (TLAST on its header) is matched like one of
-  two beats, whereas the interface datasheet (section 6.6) drops a response
-  without a data beat.

@@ -709,7 +709,7 @@ async def test_wrperf_rate(dut):
 
 @cocotb.test(timeout_time=250, timeout_unit="us")
 async def test_wr_reset(dut):
-    """Reset in mid-traffic, then a write in the first cycle after reset."""
+    """Reset in mid-traffic, then a write offered in the first cycle out of reset."""
     env = await prepared(dut, "reset_first", rsp_delay=(5, 30))
     for number in range(30):
         env.add(Write(env, awid=number % 3, addr=node_addr(env, (number % 2, 1, 0),
@@ -731,7 +731,9 @@ async def test_wr_reset(dut):
                 "valid high in reset")
     c.finish()
 
-    # A fresh environment after reset; the write is presented in the first cycle
+    # A fresh environment after reset. AW and the first W beat are offered in
+    # the first cycle out of reset, in which both readies are still low, and
+    # are taken in the second.
     after = WriteEnv(dut, "reset_after", aw_gap=0.0, w_gap=0.0)
     after.idle_inputs()
     write = Write(after, awid=2, addr=node_addr(after, (1, 0, 1), 0x80), length=6, size=5,
@@ -740,22 +742,28 @@ async def test_wr_reset(dut):
     dut.rst_ni.value = 1
     await Timer(1, unit="ns")
     after.step_aw(dut)
-    first_ready = int(dut.s_axi_awready_o.value)
+    after.step_w(dut)
+    first_ready = (int(dut.s_axi_awready_o.value), int(dut.s_axi_wready_o.value))
     await after.run()
     after.finish()
-    after.checks.check(first_ready == 1, "AWREADY low in the first cycle after reset")
-    after.checks.check(write.accepted == 0, "AW not taken in the first cycle after reset")
-    after.checks.check(int(dut.records_used_o.value) == 0, "records counted after reset")
-    after.checks.finish()
+    a = after.checks
+    a.check(first_ready == (0, 0), "AWREADY, WREADY %s in the first cycle out of reset"
+            % (first_ready,))
+    # Cycle 0 of the environment is the first cycle out of reset
+    a.check(write.accepted == 1, "AW taken in cycle %s, expected 1" % write.accepted)
+    a.check(after.first_w_cycle == 1, "first W taken in cycle %s, expected 1"
+            % after.first_w_cycle)
+    a.check(int(dut.records_used_o.value) == 0, "records counted after reset")
+    a.finish()
 
 
 @cocotb.test(timeout_time=250, timeout_unit="us")
 async def test_wrdrop_unmatched(dut):
-    """Responses with a free tag, a read kind or a length are dropped and reported."""
+    """Responses with a free tag, a read kind, a length or no data beat are dropped."""
     params = run_params()
     if not params.get("UNMATCHED_TEST", 0):
         raise AssertionError("run with UNMATCHED_TEST=1, which turns off the drop assertion")
-    env = await prepared(dut, "unmatched", rsp_delay=(30, 30), reorder=1)
+    env = await prepared(dut, "unmatched", rsp_delay=(30, 30), reorder=1, resp_mix=(100, 0, 0))
     write = Write(env, awid=9, addr=node_addr(env, (1, 1, 1), 0x0), length=9, size=5,
                   burst=INCR)
     env.add(write)
@@ -773,6 +781,11 @@ async def test_wrdrop_unmatched(dut):
     ]
     for head, _ in bogus:
         env.rsp_extra.append([(head, 0, 0x2A), (0, 1, 0x2A)])
+    # A DECERR of the live tag without its data beat must leave the tag
+    # outstanding for the real response, which would otherwise be reported too
+    runt = KIND_WR_RSP | (live << 2) | (DECERR << 10)
+    env.rsp_extra.append([(runt, 1, 0x2A)])
+    bogus.append((runt, live))
     await env.run()
     env.finish()
     c = env.checks
