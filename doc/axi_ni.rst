@@ -350,7 +350,7 @@ enough, because the short last part of a 16-beat write then stalls W.
 A response packet is dropped and counted as UNMATCHED when its tag is not
 outstanding in its direction, when its kind does not match the direction, when
 a read response's length differs from the length of the tagged part, or when
-it has no data beat.
+it has no data beat. A dropped packet frees no tag and changes no record.
 
 7 Completer
 ===========
@@ -645,6 +645,25 @@ low no port accepts a transfer: every ready and valid output is low, PREADY is
 low and irq_o is low. All records, tags, tracker entries, buffered data and
 register contents are lost. After reset every pool is free and every register
 holds its reset value of zero.
+
+Cycles out of reset are counted from the release of ``rst_ni``. The first
+cycle out of reset ends at the first rising edge of ``clk_i`` at which
+``rst_ni`` is high. The ready outputs in the table below are driven from
+flops that reset clears, so each is low in the first cycle out of reset and
+can first be high in the second. The table gives the first cycle in which
+each of them accepts a transfer when one is offered from the first cycle.
+
+.. table:: First transfer after reset
+
+   ==================  ===========  =====================
+   Port                Signal       First accepting cycle
+   ==================  ===========  =====================
+   Subordinate AW      awready      2
+   Subordinate W       wready       2
+   Subordinate AR      arready      2
+   Manager R           rready       2
+   Manager B           bready       2
+   ==================  ===========  =====================
 
 A reset in mid-traffic can leave part of a write in the tile memory: the
 parts that reached it before the reset stay written, and no B is given for
