@@ -95,7 +95,7 @@ module sw_axi_cpl
   // --------------------------------------------------------------------------
   // Port state
   // --------------------------------------------------------------------------
-  // R and B are taken from the first cycle after reset, never during it
+  // R and B are taken from the second cycle out of reset, never during it
   logic port_open_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -405,6 +405,8 @@ module sw_axi_cpl
   `SW_ASSERT(a_count_matches, int'(used_count_q) == $countones(used_q))
   `SW_ASSERT(a_ar_entry, m_axi_arvalid_o |-> request_phase[ar_index] && !entry_write_q[ar_index])
   `SW_ASSERT(a_aw_entry, m_axi_awvalid_o |-> request_phase[aw_index] && entry_write_q[aw_index])
+  `SW_ASSERT(a_rready_reset, !rst_ni || $rose(rst_ni) |-> !m_axi_rready_o, clk_i, 1'b1)
+  `SW_ASSERT(a_bready_reset, !rst_ni || $rose(rst_ni) |-> !m_axi_bready_o, clk_i, 1'b1)
   `SW_ASSERT(a_r_id_range, r_fire |-> int'(m_axi_rid_i) < CPL_ENTRIES)
   `SW_ASSERT(a_b_id_range, b_fire |-> int'(m_axi_bid_i) < CPL_ENTRIES)
   `SW_ASSERT(a_r_entry, r_fire |-> used_q[r_index] && !entry_write_q[r_index] && issued_q[r_index])

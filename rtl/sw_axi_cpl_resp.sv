@@ -73,15 +73,21 @@ module sw_axi_cpl_resp
   end
 
   // Per-beat responses are written before the entry completes and are
-  // masked beyond its length, so they need no reset.
+  // masked beyond its length, so they need no reset. The write is decoded
+  // per entry and beat because a beat index of RD_PART_BEATS would select
+  // past the row, which synthesis fills with an undefined value.
   always_ff @(posedge clk_i) begin
-    if (r_fire_i) begin
-      resp_q[r_entry][r_beat]  <= r_resp_i;
-      trace_q[r_entry][r_beat] <= r_trace_i;
-    end
-    if (b_fire_i) begin
-      resp_q[b_entry][0]  <= b_resp_i;
-      trace_q[b_entry][0] <= b_trace_i;
+    for (int e = 0; e < CPL_ENTRIES; e++) begin
+      for (int b = 0; b < RD_PART_BEATS; b++) begin
+        if (r_fire_i && (r_entry == ENTRY_W'(e)) && (r_beat == BEAT_W'(b))) begin
+          resp_q[e][b]  <= r_resp_i;
+          trace_q[e][b] <= r_trace_i;
+        end
+      end
+      if (b_fire_i && (b_entry == ENTRY_W'(e))) begin
+        resp_q[e][0]  <= b_resp_i;
+        trace_q[e][0] <= b_trace_i;
+      end
     end
   end
 
@@ -253,11 +259,11 @@ module sw_axi_cpl_resp
   end
 
   always_ff @(posedge clk_i) begin
+    if (start || take) begin
+      out_data_q <= start ? header : (cur_write_q ? '0 : rf_rd_data);
+    end
     if (start) begin
-      out_data_q <= header;
       out_node_q <= entry_node_i[done_index];
-    end else if (take) begin
-      out_data_q <= cur_write_q ? '0 : rf_rd_data;
     end
   end
 

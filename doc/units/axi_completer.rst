@@ -124,8 +124,9 @@ as follows.
 5. R and B capture
 ==================
 
-RREADY and BREADY are high in every cycle outside reset, from the first
-cycle after it. An R beat is written into the read data buffer at address
+RREADY and BREADY come from one flop that reset clears and the first clock
+edge after reset sets. They are low in reset and in the first cycle out of
+reset, and high in every cycle from the second. An R beat is written into the read data buffer at address
 {RID, beat}, where the beat number is a counter per entry, and its RRESP and
 RTRACE are kept per entry and beat. The beat whose number equals the entry's
 length completes the entry, and RLAST must agree with it. A B handshake
@@ -229,8 +230,9 @@ ready rule needs.
 While ``rst_ni`` is low, ``class0_ready_o``, ``rsp_valid_o``, ARVALID,
 AWVALID, WVALID, RREADY, BREADY and AWAKEUP are low, and beats on
 ``req_valid_i`` are ignored. All entries, queues and buffered data are lost.
-Class 0 ready, RREADY and BREADY are high from the first cycle after reset, so
-a request head can arrive in the second cycle after it.
+Class 0 ready, RREADY and BREADY are registers cleared by reset. They are
+low in the first cycle out of reset and high from the second, so a request
+head can arrive in the third cycle out of reset at the earliest.
 
 11. Assertions
 ==============
@@ -251,6 +253,8 @@ AW, W and the response output (valid held and payload stable until taken).
    a_aw_entry          The AW ID is a write entry in phase Request
    a_r_entry           R only for an Issued read entry
    a_b_entry           B only for an Issued write entry
+   a_rready_reset,     RREADY and BREADY low in reset and in the first cycle out
+   a_bready_reset      of reset (checked through reset)
    a_r_id_range        RID below CPL_ENTRIES
    a_b_id_range        BID below CPL_ENTRIES
    a_rlast_matches     RLAST on exactly the beat that completes the entry
@@ -293,8 +297,9 @@ ready rule of section 7 in every cycle.
                                  bubbles inside request packets
    test_cpl_slow_memory          300 random packets, slow memory, ready at its limits
    test_cpl_stall_and_release    Memory stalled until ready falls, then drained
-   test_cpl_reset_mid_traffic    Reset with entries in use, then a request picked in the
-                                 first cycle after reset
+   test_cpl_reset_mid_traffic    Reset with entries in use, then class 0 ready, RREADY and
+                                 BREADY low in the first cycle out of reset and high in the
+                                 second, with request packets offered from the first
    ============================  ============================================================
 
 The runs are made by ``make -C dv/unit test UNIT=cpl`` (``SIM=verilator``

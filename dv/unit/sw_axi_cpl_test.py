@@ -5,7 +5,7 @@
 import collections
 
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 from unit_common import Mismatches, make_rng, read_int, run_params, start_clock_and_reset
 
@@ -726,6 +726,9 @@ async def test_cpl_stall_and_release(dut):
     check.finish()
 
 
+READIES = ("class0_ready_o", "m_axi_rready", "m_axi_bready")
+
+
 @cocotb.test(timeout_time=250, timeout_unit="us")
 async def test_cpl_reset_mid_traffic(dut):
     """Reset in mid-traffic, then a packet presented at the first chance after reset."""
@@ -741,12 +744,20 @@ async def test_cpl_reset_mid_traffic(dut):
     await ClockCycles(dut.clk_i, 5)
     await FallingEdge(dut.clk_i)
     dut.rst_ni.value = 1
-    await RisingEdge(dut.clk_i)
+    # Every ready is low in the first cycle out of reset and high in the
+    # second. The egress model offers a packet from the first cycle on.
+    await Timer(1, unit="ns")
+    first = [read_int(getattr(dut, name)) for name in READIES]
+    bench.check.check(first == [0, 0, 0], "%s = %s in the first cycle out of reset"
+                      % (READIES, first))
     bench.sent = 0
     bench.responses.count = 0
     for _ in range(40):
         bench.send(bench.new_request(bench.rng.random() < 0.5))
+    await RisingEdge(dut.clk_i)
     await FallingEdge(dut.clk_i)
-    bench.check.check(read_int(dut.class0_ready_o) == 1, "class 0 ready low in the first cycle")
+    second = [read_int(getattr(dut, name)) for name in READIES]
+    bench.check.check(second == [1, 1, 1], "%s = %s in the second cycle out of reset"
+                      % (READIES, second))
     await bench.drain(5000)
     bench.check.finish()
