@@ -739,21 +739,6 @@ shows that a head of the port never waits.
 The runs below fail and stay in as known issues of their makefiles. Each
 gives the stimulus, what the datasheet expects and what was seen.
 
-* axi_wr_default and axi_wr_mid, test_wr_chain (``dv/unit``): the write
-  path's first unit test sweeps a same-ID AW over the cycles around the B
-  handshake of the write before it, to see an allocation meet a release in
-  the order chain. Since the write path was changed to hold AWREADY with
-  every record in use and to end the hazard wait on the last response beat,
-  an AW taken in the cycle of that B moves the B one cycle later, so the
-  sweep no longer sees the two meet. The cause of that cycle
-  has not been traced. The same-cycle release of the chain is still met in
-  the axi_wr_small run and proved by the order chain's proof.
-* axi_regs_lone, axi_regs_lone_s2 and axi_regs_lone_s3 (``dv/unit``): an APB
-  access phase without a setup phase is ignored by the register block, as
-  datasheet section 9.1 says, but the block's APB assumption
-  (``m_apb_enable_after_setup``) reports it as a failure in simulation, as
-  the node's register block does. The datasheet or the assumption must
-  change.
 * reset_first_cycle (``dv/axi``): every tile is offered AR, AW with W, an
   APB read and a stray write response at the node egress in the first cycle
   out of reset. The rule of section 4.2 expects AWREADY, WREADY, ARREADY,
@@ -775,10 +760,6 @@ gives the stimulus, what the datasheet expects and what was seen.
   taken in the second. AWREADY and WREADY are high in the first cycle after
   all seven releases, and AW and W are taken in it. The writes then complete
   with the expected request packets and B.
-* axi_regs, axi_regs_s2 and axi_regs_s3, test_regs_reset (``dv/unit``): the
-  register testbench expects PREADY low in the first cycle after each of its
-  five resets, and sees it high after every one. The accesses set up in that
-  cycle complete in the second, as expected.
 * write_response_no_data (``dv/axi``): tile 6 has one two-beat write
   outstanding at tile 1, whose memory takes 400 cycles, and the testbench
   offers a write response of one beat (TLAST on the header) with that

@@ -190,22 +190,6 @@ FILES_axiregs   := $(AXI_REGS_FILES)
 # Entries are run/case.
 KNOWN_ISSUES ?=
 
-# test_wr_chain sweeps a same-ID AW over the cycles around the B handshake of
-# the write before, and no longer sees the two meet: an AW taken in the cycle
-# of that B moves the B one cycle later.
-KNOWN_ISSUES += axi_wr_default/test_wr_chain axi_wr_mid/test_wr_chain
-
-# test_rdind_reset and test_wrind_reset offer AR, and AW with W, in the first
-# cycle out of reset and expect ARREADY, AWREADY and WREADY low in that cycle
-# and the offers taken in the second. The read and write paths still raise
-# these readies in the first cycle and take the offers there.
-KNOWN_ISSUES += axirdind_default/test_rdind_reset axirdind_default_s2/test_rdind_reset
-KNOWN_ISSUES += axirdind_default_s3/test_rdind_reset axirdind_small/test_rdind_reset
-KNOWN_ISSUES += axirdind_small_s2/test_rdind_reset axirdind_small_s3/test_rdind_reset
-KNOWN_ISSUES += axiwrind_default/test_wrind_reset axiwrind_default_s2/test_wrind_reset
-KNOWN_ISSUES += axiwrind_default_s3/test_wrind_reset axiwrind_min/test_wrind_reset
-KNOWN_ISSUES += axiwrind_min_s2/test_wrind_reset axiwrind_min_s3/test_wrind_reset
-
 UNITS     := $(if $(strip $(UNIT)),$(UNIT),route alloc sideband axird axirdind axiwr axiwrind cpl cplind axiregs)
 fields     = $(subst :, ,$(1))
 RUNS      := $(foreach u,$(UNITS),$(RUNS_$(u)))

@@ -112,6 +112,7 @@ class Write:
         self.last_response_cycle = None
         self.response_cycles = {}
         self.done = False
+        self.b_cycle = None
 
     def expected_b(self):
         if self.local is not None:
@@ -136,7 +137,8 @@ class Part:
 # -----------------------------------------------------------------------------
 class WriteEnv:
     def __init__(self, dut, name, aw_gap=0.2, w_gap=0.2, b_stall=0.2, req_stall=0.2,
-                 reorder=4, rsp_delay=(0, 30), resp_mix=(90, 5, 5), admission=False):
+                 reorder=4, rsp_delay=(0, 30), resp_mix=(90, 5, 5), admission=False,
+                 rsp_take=0.8):
         self.dut = dut
         self.log = dut._log
         self.rng = make_rng(name)
@@ -155,6 +157,7 @@ class WriteEnv:
         self.rsp_delay = rsp_delay
         self.resp_mix = resp_mix
         self.admission = admission
+        self.rsp_take = rsp_take
         self.checks = Mismatches(self.log, name)
         self.cycle = 0
         self.aw_todo = collections.deque()
@@ -384,7 +387,8 @@ class WriteEnv:
                 self.rsp_cur = list(self.rsp_extra.popleft())
             else:
                 ready = [item for item in self.pending_rsp if item[0] <= self.cycle]
-                if ready and self.rng.random() < 0.8:
+                # A take of 1.0 draws nothing, so that a sweep keeps exact timing
+                if ready and (self.rsp_take >= 1.0 or self.rng.random() < self.rsp_take):
                     window = ready[:self.reorder]
                     item = self.rng.choice(window)
                     self.pending_rsp.remove(item)
@@ -440,6 +444,7 @@ class WriteEnv:
                 % (write.number, int(d.s_axi_btrace_o.value), trace))
         c.check(int(d.s_axi_bidunq_o.value) == write.idunq, "write %d BIDUNQ" % write.number)
         write.done = True
+        write.b_cycle = self.cycle
         self.b_count += 1
 
     def step_err(self, d):
@@ -633,12 +638,15 @@ async def test_wr_random(dut):
 async def test_wr_chain(dut):
     """Same-ID writes allocated around the cycle of the previous write's B."""
     env = await prepared(dut, "chain", aw_gap=0.0, w_gap=0.0, b_stall=0.0, req_stall=0.0,
-                         rsp_delay=(6, 6), reorder=1)
+                         rsp_delay=(6, 6), reorder=1, rsp_take=1.0)
     # The second write goes to another node, so no hazard holds it, and its AW
     # is swept over the cycles around the first write's B handshake
+    firsts = []
     for delay in range(24):
-        env.add(Write(env, awid=1, addr=node_addr(env, (1, 0, 0), 0x100), length=0, size=5,
-                      burst=INCR))
+        first = Write(env, awid=1, addr=node_addr(env, (1, 0, 0), 0x100), length=0, size=5,
+                      burst=INCR)
+        firsts.append(first)
+        env.add(first)
         for _ in range(delay):
             await FallingEdge(dut.clk_i)
             env.step()
@@ -650,6 +658,9 @@ async def test_wr_chain(dut):
     env.checks.check(env.b_count == 48, "B count %d" % env.b_count)
     env.log.info("chain: %d allocations in the cycle of a B handshake", env.alloc_meets_done)
     env.checks.check(env.alloc_meets_done > 0, "no allocation met a B handshake")
+    # The first write's B keeps its distance from its AW wherever the second AW falls
+    spans = sorted(set(w.b_cycle - w.accepted for w in firsts))
+    env.checks.check(len(spans) == 1, "first B at %s cycles after its AW" % spans)
     env.checks.finish()
 
 
@@ -698,7 +709,7 @@ async def test_wrperf_rate(dut):
 
 @cocotb.test(timeout_time=250, timeout_unit="us")
 async def test_wr_reset(dut):
-    """Reset in mid-traffic, then a write in the first cycle after reset."""
+    """Reset in mid-traffic, then a write offered in the first cycle out of reset."""
     env = await prepared(dut, "reset_first", rsp_delay=(5, 30))
     for number in range(30):
         env.add(Write(env, awid=number % 3, addr=node_addr(env, (number % 2, 1, 0),
@@ -720,7 +731,9 @@ async def test_wr_reset(dut):
                 "valid high in reset")
     c.finish()
 
-    # A fresh environment after reset; the write is presented in the first cycle
+    # A fresh environment after reset. AW and the first W beat are offered in
+    # the first cycle out of reset, in which both readies are still low, and
+    # are taken in the second.
     after = WriteEnv(dut, "reset_after", aw_gap=0.0, w_gap=0.0)
     after.idle_inputs()
     write = Write(after, awid=2, addr=node_addr(after, (1, 0, 1), 0x80), length=6, size=5,
@@ -729,22 +742,28 @@ async def test_wr_reset(dut):
     dut.rst_ni.value = 1
     await Timer(1, unit="ns")
     after.step_aw(dut)
-    first_ready = int(dut.s_axi_awready_o.value)
+    after.step_w(dut)
+    first_ready = (int(dut.s_axi_awready_o.value), int(dut.s_axi_wready_o.value))
     await after.run()
     after.finish()
-    after.checks.check(first_ready == 1, "AWREADY low in the first cycle after reset")
-    after.checks.check(write.accepted == 0, "AW not taken in the first cycle after reset")
-    after.checks.check(int(dut.records_used_o.value) == 0, "records counted after reset")
-    after.checks.finish()
+    a = after.checks
+    a.check(first_ready == (0, 0), "AWREADY, WREADY %s in the first cycle out of reset"
+            % (first_ready,))
+    # Cycle 0 of the environment is the first cycle out of reset
+    a.check(write.accepted == 1, "AW taken in cycle %s, expected 1" % write.accepted)
+    a.check(after.first_w_cycle == 1, "first W taken in cycle %s, expected 1"
+            % after.first_w_cycle)
+    a.check(int(dut.records_used_o.value) == 0, "records counted after reset")
+    a.finish()
 
 
 @cocotb.test(timeout_time=250, timeout_unit="us")
 async def test_wrdrop_unmatched(dut):
-    """Responses with a free tag, a read kind or a length are dropped and reported."""
+    """Responses with a free tag, a read kind, a length or no data beat are dropped."""
     params = run_params()
     if not params.get("UNMATCHED_TEST", 0):
         raise AssertionError("run with UNMATCHED_TEST=1, which turns off the drop assertion")
-    env = await prepared(dut, "unmatched", rsp_delay=(30, 30), reorder=1)
+    env = await prepared(dut, "unmatched", rsp_delay=(30, 30), reorder=1, resp_mix=(100, 0, 0))
     write = Write(env, awid=9, addr=node_addr(env, (1, 1, 1), 0x0), length=9, size=5,
                   burst=INCR)
     env.add(write)
@@ -762,6 +781,11 @@ async def test_wrdrop_unmatched(dut):
     ]
     for head, _ in bogus:
         env.rsp_extra.append([(head, 0, 0x2A), (0, 1, 0x2A)])
+    # A DECERR of the live tag without its data beat must leave the tag
+    # outstanding for the real response, which would otherwise be reported too
+    runt = KIND_WR_RSP | (live << 2) | (DECERR << 10)
+    env.rsp_extra.append([(runt, 1, 0x2A)])
+    bogus.append((runt, live))
     await env.run()
     env.finish()
     c = env.checks
