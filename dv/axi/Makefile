@@ -82,6 +82,7 @@ REGRESSION := \
   zero_load:2x2x2:1:default \
   hazard_hold:2x2x2:23:default \
   hazard_aw_hold:2x2x2:28:default \
+  hazard_release:2x2x2:29:default \
   class0_turn:2x2x2:24:default \
   error_collisions:2x2x2:25:default \
   unmatched_response:2x2x2:26:default \

@@ -248,12 +248,12 @@ async def at_cycle(env, cycle: int) -> None:
 class Tracked:
     """A transaction of a directed case, with what the probes saw of it."""
 
-    def __init__(self, env, probe, name, tile, txn):
+    def __init__(self, env, probe, name, tile, txn, send_w: bool = True):
         self.env = env
         self.probe = probe
         self.name = name
         self.txn = txn
-        self.expect, _ = env.issue(tile, txn)
+        self.expect, _ = env.managers[tile].issue(txn, send_w)
         self.requests: List[Optional[Packet]] = []
         self.responses: List[Optional[Packet]] = []
 
@@ -549,6 +549,172 @@ async def hazard_aw_hold(dut):
     env.memory_latency(0, 6)
     await held_writes(env, probe, memory_times, 3, held_check=True)
     await held_writes(env, probe, memory_times, 3, held_check=True, device=True, base=0x10000)
+    await env.finish()
+
+
+# -----------------------------------------------------------------------------
+# Cycle at which a held transaction leaves
+# -----------------------------------------------------------------------------
+HELD_READ_CYCLES = 4
+HELD_WRITE_CYCLES = 3
+
+
+async def last_response(env, tile: int, kind: int, packets: int, action=None) -> int:
+    """Returns the cycle in which the node egress of a tile takes the TLAST of
+    the given number of response packets of one kind. The action is called
+    mid-cycle in that cycle, so that what it drives is offered in it."""
+    scope = env.dut.g_tile[tile]
+    header = None
+    seen = 0
+    while True:
+        await FallingEdge(env.dut.clk_i)
+        if not (int(scope.ni_rx_tvalid.value) and int(scope.ni_rx_tready.value)):
+            continue
+        if header is None:
+            header = int(scope.ni_rx_tdata.value) & 3
+        if not int(scope.ni_rx_tlast.value):
+            continue
+        if header == kind:
+            seen += 1
+        header = None
+        if seen == packets:
+            if action is not None:
+                action()
+            return env.now()
+
+
+class WriteData:
+    """W beats of one write driven on the subordinate port's pins, the first
+    from the middle of a chosen cycle, the others back to back."""
+
+    def __init__(self, env, tile: int, txn):
+        self.env = env
+        self.scope = env.dut.g_tile[tile]
+        self.txn = txn
+        self.offered: Optional[int] = None
+        self.taken: List[int] = []
+
+    def _drive(self, beat: int) -> None:
+        scope, txn = self.scope, self.txn
+        scope.s_axi_wvalid.value = 1
+        scope.s_axi_wdata.value = txn.wdata[beat]
+        scope.s_axi_wstrb.value = txn.wstrb[beat]
+        scope.s_axi_wtrace.value = txn.wtrace[beat]
+        scope.s_axi_wlast.value = int(beat == txn.len)
+
+    def start(self) -> None:
+        self.offered = self.env.now()
+        self._drive(0)
+        cocotb.start_soon(self._run())
+
+    async def _run(self) -> None:
+        scope = self.scope
+        beat = 0
+        while beat < self.txn.beats:
+            await RisingEdge(self.env.dut.clk_i)
+            if not int(scope.s_axi_wready.value):
+                continue
+            self.taken.append(self.env.now() - 1)
+            beat += 1
+            if beat < self.txn.beats:
+                self._drive(beat)
+        scope.s_axi_wvalid.value = 0
+        scope.s_axi_wlast.value = 0
+
+
+async def held_release(env, probe, name: str, earlier_txn, held_txn) -> None:
+    """One transaction held behind one earlier transaction of its ID on an
+    idle mesh with every ready high. The held one's first request beat must
+    be offered at the node ingress 4 cycles (read) or 3 + B cycles (write of
+    B beats in its first part) after the earlier one's last response beat."""
+    tile = 0
+    write = held_txn.direction == WRITE
+    kind = KIND_WR_RSP if write else KIND_RD_RSP
+    first_part = cut(held_txn)[0].beats
+    expected_cycles = HELD_WRITE_CYCLES + first_part if write else HELD_READ_CYCLES
+    data = WriteData(env, tile, held_txn) if write else None
+    watch = cocotb.start_soon(last_response(env, tile, kind, len(cut(earlier_txn)),
+                                            data.start if write else None))
+    earlier = Tracked(env, probe, name + ", earlier", tile, earlier_txn)
+    held = Tracked(env, probe, name + ", held", tile, held_txn, send_w=not write)
+    await env.drain()
+    if not watch.done():
+        env.error("%s: last response beat of the earlier transaction not seen" % name)
+        watch.cancel()
+        return
+    if not resolve_all([earlier, held]):
+        return
+    ended = watch.result()
+    handshakes = probe.aw if write else probe.ar
+    taken = handshake_cycle(env, handshakes, held_txn, held.name)
+    seen = held.first_start - ended
+    env.log.info("%s: last response beat in cycle %d, held address taken in cycle %s, %s"
+                 "first request beat offered in cycle %d, %d cycles later, datasheet %d",
+                 name, ended, taken,
+                 "W offered from cycle %s and taken in cycles %s, " % (data.offered, data.taken)
+                 if write else "", held.first_start, seen, expected_cycles)
+
+    # Conditions of the datasheet's held rows
+    if ended != earlier.arrived:
+        env.error("%s: last response beat in cycle %d by the watch, %d by the probe"
+                  % (name, ended, earlier.arrived))
+    if taken is None or taken > ended:
+        env.error("%s: held address taken in cycle %s, after the last response beat in "
+                  "cycle %d" % (name, taken, ended))
+    if write and (data.offered != ended or len(data.taken) != held_txn.beats):
+        env.error("%s: W offered from cycle %s with %d of %d beats taken, expected from "
+                  "cycle %d" % (name, data.offered, len(data.taken), held_txn.beats, ended))
+
+    if seen != expected_cycles:
+        env.error("%s: first request beat of the held %s offered %d cycles after the last "
+                  "response beat of the earlier one, datasheet %d"
+                  % (name, "write" if write else "read", seen, expected_cycles))
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def hazard_release(dut):
+    """Held reads and held writes whose first part has 1 to 5 beats, each
+    behind one earlier transaction of its ID to one node, leave at the cycle
+    of the datasheet's zero-load table."""
+    env = AxiEnv(dut)
+    tile, far = 0, 7
+    await env.start(tiles=(tile, far))
+    probe = TileProbe(env, tile)
+    env.memory_latency(0, 6)
+    await ClockCycles(dut.clk_i, 20)
+
+    def address(page, offset=0):
+        return env.address(far, 0x20000 + 0x1000 * page + offset)
+
+    # Reads
+    await held_release(env, probe, "device read after a device read",
+                       env.make_read(1, address(0), 1, cache=0x0),
+                       env.make_read(1, address(1, 0x40), 2, cache=0x0))
+    await held_release(env, probe, "same-page read after a read of three parts",
+                       env.make_read(1, address(2), 21),
+                       env.make_read(1, address(2, 0x800), 1))
+    await held_release(env, probe, "read of two parts after a device read",
+                       env.make_read(1, address(3), 4, cache=0x0),
+                       env.make_read(1, address(3, 0x400), 12))
+
+    # Writes, first part of 1 to 5 beats
+    for beats in range(1, 6):
+        if beats % 2:
+            await held_release(env, probe, "same-page write of %d beat%s"
+                               % (beats, "s" if beats > 1 else ""),
+                               env.make_write(4, address(4 + beats), 2),
+                               env.make_write(4, address(4 + beats, 0x800), beats))
+        else:
+            await held_release(env, probe, "write of %d beats after a device write" % beats,
+                               env.make_write(4, address(4 + beats), 3, cache=0x0),
+                               env.make_write(4, address(10 + beats, 0x100), beats))
+    await held_release(env, probe, "same-page write of 12 beats",
+                       env.make_write(4, address(16), 2),
+                       env.make_write(4, address(16, 0x800), 12))
+    await held_release(env, probe, "same-page write after a write of three parts",
+                       env.make_write(4, address(17), 12),
+                       env.make_write(4, address(17, 0x800), 1))
+
     await env.finish()
 
 
