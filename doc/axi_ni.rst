@@ -591,10 +591,9 @@ cycle. End to end at zero load, for one part:
 
 At D = 2 and M = 4, for example, a read shows RVALID 42 cycles after its AR
 handshake. The zero-load test of the interface's verification (make -C dv/axi
-test TEST=zero_load) measures every other leg of the table and both sums. No
-test measures the two held rows yet. The hazard test (make -C dv/axi test
-TEST=hazard_hold) checks only that the held transaction leaves after the
-earlier response has arrived.
+test TEST=zero_load) measures every other leg of the table and both sums. The
+two held rows are measured by the hazard release test (make -C dv/axi test
+TEST=hazard_release).
 
 11 Concurrent events
 ====================

@@ -262,6 +262,10 @@ Every test below runs with the checks of section 2. The regression runs each on
    hazard_aw_hold           Same-page writes and a write after a device write, each
                             followed by three later writes: no AW is taken while a
                             write waits (section 6.3)
+   hazard_release           Held reads, and held writes with first parts of 1 to 5
+                            beats, each behind one earlier transaction of its ID on
+                            an idle mesh: the cycle at which the held transaction
+                            leaves (section 5.2)
    class0_turn              On every tile at once, read and write requests queued
                             behind zero class 0 space out of reset, after a read, and
                             after a fabric reset: the starts alternate from the
@@ -634,6 +638,44 @@ compared exactly, and so are the fabric legs F = 3(D+1) + 4 and the end-to-end
 counts 2F + M + 12 for reads and 2F + B + M + 9 for writes, with M measured at
 the memory.
 
+The held rows of the table are measured by hazard_release between tile 0
+and tile 7, three hops apart, with only these two tiles active and every
+ready high. Each case issues one earlier transaction and one transaction of
+the same ID that the hazard rule holds behind it, and drains both before the
+next case. The cases are listed below, with the expected cycles from the
+earlier transaction's last response beat to the held one's first request
+beat.
+
+.. table:: Cases of hazard_release
+
+   =================================  ====================================  ===  ========
+   Earlier transaction                Held transaction                      B    Expected
+   =================================  ====================================  ===  ========
+   Device read of 1 beat              Device read of 2 beats, other page    -    4
+   Read of 21 beats (three parts)     Read of 1 beat, same page             -    4
+   Device read of 4 beats             Read of 12 beats (two parts)          -    4
+   Write of 2 beats                   Write of 1 beat, same page            1    4
+   Device write of 3 beats            Write of 2 beats, other page          2    5
+   Write of 2 beats                   Write of 3 beats, same page           3    6
+   Device write of 3 beats            Write of 4 beats, other page          4    7
+   Write of 2 beats                   Write of 5 beats, same page           5    8
+   Write of 2 beats                   Write of 12 beats (three parts),      5    8
+                                      same page
+   Write of 12 beats (three parts)    Write of 1 beat, same page            1    4
+   =================================  ====================================  ===  ========
+
+The held address is taken long before the end of the wait. A watch samples
+the requester's node egress in the middle of every cycle and finds cycle t,
+in which the TLAST of the earlier transaction's last response packet is
+taken. For a held write it drives the first W beat from the middle of cycle t
+and the later beats back to back, as the datasheet's held write row
+requires, so the W channel of the held write is idle before cycle t. The
+test checks that the watch and the probe agree on t, that the held address
+was taken by cycle t and that every W beat was taken. The first request beat
+of the held transaction must then be offered at the node ingress (TVALID)
+exactly 4 cycles after t for a read, and 3 + B cycles after t for a write
+whose first part has B beats.
+
 6. Results
 ==========
 
@@ -706,6 +748,11 @@ edge. The Verilator rows of the first table predate that change.
    reset_first_cycle                       15        Fails, known issue (section 7)
    write_response_no_data                  27        Fails, known issue (section 7)
    class0_turn                             24        Passes
+   hazard_release                          29, 1, 2  Passes. Every case at the datasheet's
+                                                     figure, 4 for reads and 3 + B for
+                                                     writes
+   hazard_hold, hazard_aw_hold             23, 28    Pass, after the change to the
+                                                     testbench shared with hazard_release
    error_collisions                        25        Passes. A report is in ERR_STATUS
                                                      3 cycles after the address
                                                      handshake, a clear 1 cycle after
@@ -803,11 +850,13 @@ The weaknesses below are known.
   datasheet gives no cycle count from an address handshake to ERR_STATUS
   (section 8). Only the meeting of two reports, or of a report and a clear,
   is checked against the datasheet.
-* The end of a hazard wait is checked as an order (after the last response
-  beat of the earlier transaction has arrived, before its R or B has left),
-  not as a cycle count, because the datasheet gives none (section 8).
-  Measured in hazard_hold: 4 cycles for reads and 5 for writes from the last
-  response beat to the waiting request's first beat.
+* The cycle at which a held transaction leaves is measured by
+  hazard_release only under the datasheet's zero-load conditions, on one
+  pair of tiles, and with the held address taken at least 40 cycles before
+  the end of its wait. An address taken in the last cycles before the end
+  of the wait, and W beats offered before cycle t, are not tried. hazard_hold
+  and hazard_aw_hold hold R or B at the manager, which is outside those
+  conditions, so they check the end of the wait as an order only.
 * unmatched_response depends on the instance names of the interface's
   matched-response assertions. It covers request kind 0 on class 1 only, and
   no write response carrying a read tag. The one-beat write response is
@@ -860,13 +909,6 @@ questions below are open.
   after the response.
 * A fabric reset in the middle of a FIXED write can leave the value of any
   earlier part in memory. The datasheet does not say so; the model allows it.
-* The datasheet gives no cycle for the end of a hazard wait. Section 6.3 ends
-  the wait when the last response beat has arrived, and section 10 gives 3
-  cycles from an AR handshake to the first request beat, but the waiting
-  transaction's address was taken long before its wait ends. The expected
-  figure is the first request beat taken at the node ingress 4 cycles after
-  the cycle of the last response beat, as for an address taken in the cycle
-  after the arrival, for reads and writes alike. Writes were measured at 5.
 * The datasheet gives no cycle count from the address handshake of a locally
   answered transaction to its ERR_STATUS bit, nor from a clear to the bit
   reading zero. Measured: 3 cycles and 1 cycle.
