@@ -34,7 +34,7 @@ help:
 	@echo "make pnr      layout unit by unit of the node and the AXI5 NI, summary and equivalence"
 	@echo "make pnr-axi  the same for the AXI5 network interface alone"
 	@echo "make gls      gate-level test and reset from X of the synthesized node"
-	@echo "make model    Murphi models of the drain barrier and the AXI5 NI ordering"
+	@echo "make model    Murphi models of the drain barrier, AXI5 NI ordering and link replay"
 	@echo "make mutants  planted-fault runs of the units whose tests pass"
 
 # ----------------------------------------------------------------------------

@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : Murphi models of the node and the AXI5 network interface
+# Makefile : Murphi models of the node, AXI5 NI and link controller
 # ============================================================================
 
 BUILD      ?= ../../build/murphi
@@ -30,7 +30,8 @@ PASS_RUNS := epoch_barrier.base \
              axi_order.writes \
              axi_order.mixed \
              axi_order.few_tags \
-             axi_pipeline.base
+             axi_pipeline.base \
+             $(HBL_PASS_RUNS)
 
 FAIL_RUNS := epoch_barrier.drop_not_boundary \
              epoch_barrier.no_output_stage \
@@ -43,7 +44,31 @@ FAIL_RUNS := epoch_barrier.drop_not_boundary \
              axi_order.no_fixed_wait \
              axi_order.any_order_cut \
              axi_pipeline.no_hazard_bypass \
-             axi_pipeline.no_done_bypass
+             axi_pipeline.no_done_bypass \
+             $(HBL_FAIL_RUNS)
+
+HBL_PASS_RUNS := hbl_link.base \
+                 hbl_pipeline.base \
+                 hbl_training.base
+
+# Copies without a rule that was taken for speed alone. They must pass, and
+# stay out of make model to keep it short.
+HBL_VARIANT_RUNS := hbl_link.no_resume_rewind \
+                    hbl_training.map_only
+
+HBL_FAIL_RUNS := hbl_link.short_flit_bound \
+                 hbl_link.short_credit_bound \
+                 hbl_pipeline.short_bound \
+                 hbl_link.credit_delta \
+                 hbl_link.no_replay_timer \
+                 hbl_link.training_resets_counts \
+                 hbl_pipeline.slot_from_seq \
+                 hbl_pipeline.rewind_before_ack \
+                 hbl_pipeline.send_behind_ack \
+                 hbl_pipeline.send_after_rewind \
+                 hbl_training.bad_copy \
+                 hbl_training.any_attempt \
+                 hbl_training.silent_down
 
 SET = -e 's/^\(  $(1) *: *\)[^;]*;/\1$(2);/'
 
@@ -77,6 +102,22 @@ config.any_order_cut     := $(config.few_tags) $(call SET,IN_ORDER_CUT,false)
 config.no_hazard_bypass  := $(call SET,HAZARD_BYPASS,false)
 config.no_done_bypass    := $(call SET,DONE_BYPASS,false)
 
+config.no_resume_rewind       := $(call SET,REWIND_ON_RESUME,false)
+config.short_flit_bound       := $(call SET,FLIT_BOUND,TIMEOUT + 3)
+config.short_credit_bound     := $(call SET,CREDIT_BOUND,2)
+config.short_bound            := $(call SET,BOUND,TIMEOUT + 3)
+config.credit_delta           := $(call SET,CREDIT_RUNNING,false)
+config.no_replay_timer        := $(call SET,REPLAY_TIMER,false)
+config.training_resets_counts := $(call SET,TRAINING_KEEPS,false)
+config.slot_from_seq          := $(call SET,SLOT_POINTERS,false)
+config.rewind_before_ack      := $(call SET,REWIND_AFTER_ACK,false)
+config.send_behind_ack        := $(call SET,SEND_FOLLOWS_ACK,false)
+config.send_after_rewind      := $(call SET,REWIND_BEATS_SEND,false)
+config.map_only               := $(call SET,MAP_WITH_READY,false)
+config.bad_copy               := $(call SET,CHECK_COPIES,false)
+config.any_attempt            := $(call SET,CHECK_ATTEMPT,false)
+config.silent_down            := $(call SET,ANNOUNCE_DOWN,false)
+
 expect.drop_not_boundary := liveness property "drain confirmed" violated
 expect.no_output_stage   := invariant "drained only when the old set is empty" failed
 expect.no_open_packet    := invariant "drained only when the old set is empty" failed
@@ -90,10 +131,27 @@ expect.any_order_cut     := deadlock
 expect.no_hazard_bypass  := request may leave before a conflicting one is answered
 expect.no_done_bypass    := invariant "a record waits exactly while an earlier record of its ID lives" failed
 
+expect.short_flit_bound       := a waiting flit was not delivered in time
+expect.short_credit_bound     := an owed credit did not reach node A in time
+expect.short_bound            := a waiting flit was not delivered in time
+expect.credit_delta           := credits of a good frame differ from the credits returned
+expect.no_replay_timer        := a waiting flit was not delivered in time
+expect.training_resets_counts := credits of a good frame differ from the credits returned
+expect.slot_from_seq          := invariant "every held entry holds the flit of its number" failed
+expect.rewind_before_ack      := invariant "send pointer between the oldest and the write pointer" failed
+expect.send_behind_ack        := invariant "send pointer between the oldest and the write pointer" failed
+expect.send_after_rewind      := a waiting flit was not delivered in time
+expect.bad_copy               := peer active in an attempt never joined
+expect.any_attempt            := invariant "both active only with matching maps" failed
+expect.silent_down            := deadlock
+
 deadlock.epoch_barrier  := stuttering
 deadlock.drain_pipeline := stuck
 deadlock.axi_order      := stuck
 deadlock.axi_pipeline   := stuck
+deadlock.hbl_link       := stuck
+deadlock.hbl_pipeline   := stuck
+deadlock.hbl_training   := stuttering
 
 model  = $(firstword $(subst ., ,$(1)))
 config = $(lastword $(subst ., ,$(1)))
@@ -101,7 +159,7 @@ config = $(lastword $(subst ., ,$(1)))
 # ----------------------------------------------------------------------------
 # Targets
 # ----------------------------------------------------------------------------
-.PHONY: all clean mixed-large mixed-full
+.PHONY: all clean hbl hbl-variants mixed-large mixed-full
 .SECONDARY:
 .SECONDEXPANSION:
 
@@ -110,6 +168,16 @@ config = $(lastword $(subst ., ,$(1)))
 
 all: $(PASS_RUNS:%=$(BUILD)/%.pass) $(FAIL_RUNS:%=$(BUILD)/%.fail)
 	@echo "$(words $(PASS_RUNS)) models passed, $(words $(FAIL_RUNS)) mutant copies failed as expected"
+
+# The link controller's runs alone
+hbl: $(HBL_PASS_RUNS:%=$(BUILD)/%.pass) $(HBL_FAIL_RUNS:%=$(BUILD)/%.fail)
+	@echo "$(words $(HBL_PASS_RUNS)) link controller models passed, $(words $(HBL_FAIL_RUNS)) copies failed as expected"
+
+hbl-variants: $(HBL_VARIANT_RUNS:%=$(BUILD)/%.pass)
+
+# A failing copy runs one thread, so that the first error found, which
+# the expected message names, does not depend on thread timing
+$(HBL_FAIL_RUNS:%=$(BUILD)/%.c): THREADS = 1
 
 LONG_RUNS := axi_order.mixed_tags axi_order.mixed_ids axi_order.mixed_full
 
