@@ -23,6 +23,29 @@ FULL_TIME_LIMIT ?= 14400
 # mutant config clears one rule of the protocol and must fail with the
 # message given for it.
 
+HBL_PASS_RUNS := hbl_link.base \
+                 hbl_pipeline.base \
+                 hbl_training.base
+
+# Copies without a rule that was taken for speed alone. They must pass, and
+# stay out of make model to keep it short.
+HBL_VARIANT_RUNS := hbl_link.no_resume_rewind \
+                    hbl_training.map_only
+
+HBL_FAIL_RUNS := hbl_link.short_flit_bound \
+                 hbl_link.short_credit_bound \
+                 hbl_pipeline.short_bound \
+                 hbl_link.credit_delta \
+                 hbl_link.no_replay_timer \
+                 hbl_link.training_resets_counts \
+                 hbl_pipeline.slot_from_seq \
+                 hbl_pipeline.rewind_before_ack \
+                 hbl_pipeline.send_behind_ack \
+                 hbl_pipeline.send_after_rewind \
+                 hbl_training.bad_copy \
+                 hbl_training.any_attempt \
+                 hbl_training.silent_down
+
 PASS_RUNS := epoch_barrier.base \
              drain_pipeline.mesh221 \
              drain_pipeline.mesh411 \
@@ -46,29 +69,6 @@ FAIL_RUNS := epoch_barrier.drop_not_boundary \
              axi_pipeline.no_hazard_bypass \
              axi_pipeline.no_done_bypass \
              $(HBL_FAIL_RUNS)
-
-HBL_PASS_RUNS := hbl_link.base \
-                 hbl_pipeline.base \
-                 hbl_training.base
-
-# Copies without a rule that was taken for speed alone. They must pass, and
-# stay out of make model to keep it short.
-HBL_VARIANT_RUNS := hbl_link.no_resume_rewind \
-                    hbl_training.map_only
-
-HBL_FAIL_RUNS := hbl_link.short_flit_bound \
-                 hbl_link.short_credit_bound \
-                 hbl_pipeline.short_bound \
-                 hbl_link.credit_delta \
-                 hbl_link.no_replay_timer \
-                 hbl_link.training_resets_counts \
-                 hbl_pipeline.slot_from_seq \
-                 hbl_pipeline.rewind_before_ack \
-                 hbl_pipeline.send_behind_ack \
-                 hbl_pipeline.send_after_rewind \
-                 hbl_training.bad_copy \
-                 hbl_training.any_attempt \
-                 hbl_training.silent_down
 
 SET = -e 's/^\(  $(1) *: *\)[^;]*;/\1$(2);/'
 
@@ -167,7 +167,7 @@ config = $(lastword $(subst ., ,$(1)))
 .NOTPARALLEL:
 
 all: $(PASS_RUNS:%=$(BUILD)/%.pass) $(FAIL_RUNS:%=$(BUILD)/%.fail)
-	@echo "$(words $(PASS_RUNS)) models passed, $(words $(FAIL_RUNS)) mutant copies failed as expected"
+	@echo "$(words $(PASS_RUNS)) models passed, $(words $(FAIL_RUNS)) copies failed as expected"
 
 # The link controller's runs alone
 hbl: $(HBL_PASS_RUNS:%=$(BUILD)/%.pass) $(HBL_FAIL_RUNS:%=$(BUILD)/%.fail)
