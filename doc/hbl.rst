@@ -185,28 +185,31 @@ The models fix the following rules.
 1.5 Runs
 --------
 
-The runs of ``make -C dv/murphi hbl``, which ``make model`` also runs, are
-listed below with their state counts and the verifier's time of one run
-with two verifier threads. Every run passes and reaches every cover point of
-its model. The whole target, with the copies of section 1.6, took 167 s. The
-times were measured on a machine shared with many other jobs (a load average
-of 40 to 50 on eight cores) and depend on its load. Each run is limited to
-five minutes, and a run that reaches the limit fails.
+The runs are listed below with their state counts and the verifier's time
+in one run of ``make model`` with two verifier threads, which also runs the
+copies of section 1.6. ``make -C dv/murphi hbl`` runs the same models and
+copies alone. Every run passes and reaches every cover point of its model.
+The machine was shared with other jobs, and the times depend on its load.
+In a run of ``make -C dv/murphi hbl`` at a load average of 40 to 50 on
+eight cores the three models took 31, 12 and 51 s and the whole target
+167 s. Each run is limited to five minutes, and a run that reaches the
+limit fails.
 
 .. table:: Model runs
 
    ====================  ======================================  =========  ======
    Run                   Size                                    States     Time
    ====================  ======================================  =========  ======
-   hbl_link.base         3 credits and entries, numbers mod 8,     375,168  31 s
+   hbl_link.base         3 credits and entries, numbers mod 8,     375,168  15 s
                          counts mod 4, time-out 4
-   hbl_pipeline.base     3 slots, numbers mod 8, time-out 4        203,808  12 s
-   hbl_training.base     2 maps, TRAIN_RETRIES = 1, one retrain    848,182  51 s
+   hbl_pipeline.base     3 slots, numbers mod 8, time-out 4        203,808  7 s
+   hbl_training.base     2 maps, TRAIN_RETRIES = 1, one retrain    848,182  34 s
                          per half, attempts mod 8
    ====================  ======================================  =========  ======
 
 The two copies that leave out a rule taken for speed are run by
-``make -C dv/murphi hbl-variants`` and both pass.
+``make -C dv/murphi hbl-variants``, which is not part of ``make model``, and
+both pass. Their times are from the loaded machine.
 
 .. table:: Variant runs
 
