@@ -428,16 +428,16 @@ A beat reaches its sink in the cycle of its handshake at the node egress, with
 TID as the source node. The read return drops and counts a packet whose kind
 or length does not match its tag (section 6), including a class 1 packet with
 a request kind. Every sink takes one beat per cycle, so ``node_rx_tready_o``
-is high in every cycle outside reset.
+is high in every cycle from the second cycle out of reset.
 
-Class 1 ready is high in every cycle outside reset, because every response was
+Class 1 ready is high in every cycle from the second cycle out of reset, because every response was
 given its space when its request left. Class 0 ready is the completer's room
 signal and follows the sampling rule of the node's interface specification
 (section 6.6, egress class ready). It is a register, high in cycle t exactly when, after cycle
 t−1, at least two tracker entries and at least ten write staging beats are
 free. A read request packet takes one entry, and a write request packet one
 entry and one staging beat per beat after its header. Both readies are low in
-reset.
+reset and in the first cycle out of reset (section 12).
 
 9 Registers
 ===========
@@ -645,6 +645,17 @@ low no port accepts a transfer: every ready and valid output is low, PREADY is
 low and irq_o is low. All records, tags, tracker entries, buffered data and
 register contents are lost. After reset every pool is free and every register
 holds its reset value of zero.
+
+Cycles out of reset are counted from the release of ``rst_ni`` seen by the
+interface, so cycle 1 is the cycle that ends with the first rising edge of
+``clk_i`` after the release. In the reference mesh this is the release at the
+output of the reset synchronizer. Every ready and valid of the node port is
+driven from a register that is reset low and set at the end of cycle 1. The
+node port therefore accepts and offers nothing in cycle 1
+(``node_rx_tready_o``, both bits of ``node_rx_class_ready_o`` and
+``node_tx_tvalid_o`` are low), and it first accepts a beat at the node egress,
+or offers one at the node ingress, in cycle 2. The reset net reaches only the
+asynchronous reset of registers and is never part of the logic of an output.
 
 A reset in mid-traffic can leave part of a write in the tile memory: the
 parts that reached it before the reset stay written, and no B is given for

@@ -109,6 +109,22 @@ module sw_axi_port
   assign admissible[SRC_CPL] = cpl_rsp_valid_i && (node_tx_space_i[CLASS_RSP] != '0);
 
   // --------------------------------------------------------------------------
+  // Out of reset
+  // --------------------------------------------------------------------------
+  // Every ready and the offer toward the node wait for this flag, so none is
+  // high before the second cycle out of reset. The reset net stays out of the
+  // logic, where it was the worst path of the layout.
+  logic out_of_reset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Round-robin pick among admissible sources
   // --------------------------------------------------------------------------
   function automatic sw_axi_source_e next_source(sw_axi_source_e source);
@@ -147,7 +163,7 @@ module sw_axi_port
   logic           tx_done;
 
   assign owner    = locked_q ? owner_q : pick;
-  assign tx_valid = locked_q ? valid[owner_q] : pick_valid;
+  assign tx_valid = out_of_reset_q && (locked_q ? valid[owner_q] : pick_valid);
   assign tx_fire  = tx_valid && node_tx_tready_i;
   assign tx_done  = tx_fire && beat[owner].last;
 
@@ -230,11 +246,9 @@ module sw_axi_port
   // --------------------------------------------------------------------------
   // Egress readiness
   // --------------------------------------------------------------------------
-  // The readies follow the reset net, so they are low for exactly the time
-  // the block is in reset and high from the first cycle out of it.
-  assign node_rx_tready_o = rst_ni;
-  assign node_rx_class_ready_o[CLASS_REQ] = rst_ni && cpl_class0_ready_i;
-  assign node_rx_class_ready_o[CLASS_RSP] = rst_ni;
+  assign node_rx_tready_o = out_of_reset_q;
+  assign node_rx_class_ready_o[CLASS_REQ] = out_of_reset_q && cpl_class0_ready_i;
+  assign node_rx_class_ready_o[CLASS_RSP] = out_of_reset_q;
 
   // --------------------------------------------------------------------------
   // Ejection steering
@@ -328,6 +342,15 @@ module sw_axi_port
       a_rx_class_held,
       rx_fire && in_packet_q |-> node_rx_tuser_i == (sink_q == SINK_CPL ? CLASS_REQ : CLASS_RSP))
   `SW_ASSERT_KNOWN(a_tx_known, {node_tx_tvalid_o, node_rx_tready_o, node_rx_class_ready_o})
+
+  // Readies and the offer low in reset and in the first cycle out of it
+  `SW_ASSERT(a_rx_ready_after_reset, !rst_ni || !$past(rst_ni)
+                                     |-> !node_rx_tready_o && node_rx_class_ready_o == '0, clk_i,
+             1'b1)
+  `SW_ASSERT(a_tx_ready_after_reset,
+             !rst_ni || !$past(rst_ni)
+             |-> !node_tx_tvalid_o && {rd_req_ready_o, wr_req_ready_o, cpl_rsp_ready_o} == '0,
+             clk_i, 1'b1)
 
   `SW_COVER(c_tx_head_waits, !locked_q && node_tx_tvalid_o && !node_tx_tready_i)
   `SW_COVER(c_rsp_passes_blocked_req,

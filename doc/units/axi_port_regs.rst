@@ -68,9 +68,9 @@ of the header. The valid of a sink is the egress handshake of a beat for that
 sink. The beat carries TDATA, TLAST, TID as the node and TUSER as the class to
 all three sinks.
 
-``node_rx_tready_o`` and class 1 ready are the reset net itself, so they are
-low for exactly the time the block is in reset. Class 0 ready is the
-completer's register ANDed with the reset net.
+``node_rx_tready_o`` and class 1 ready are the register ``out_of_reset_q``,
+which is reset low and set at the first clock edge after the reset is
+released. Class 0 ready is the completer's register ANDed with it.
 
 4. Registers
 ============
@@ -98,7 +98,11 @@ cycle.
 Every control register is reset: the lock, the owner, the round-robin pointer,
 the class 0 turn, the ejection state, the register contents, the capture and the APB flags.
 While ``rst_ni`` is low, TVALID toward the node and every ready toward the
-node are low, and so is PREADY.
+node are low, and so is PREADY. ``out_of_reset_q`` also holds TVALID, the
+egress readies and the three source readies low in the first cycle out of
+reset, so the port first accepts or offers a beat in the second cycle (block
+datasheet, section 12). The reset net is used only as the asynchronous reset
+of the port's registers.
 
 6. Assertions
 =============
@@ -123,6 +127,10 @@ option.
    a_rx_one_sink             sw_axi_port  A beat reaches at most one sink
    a_rx_class_held           sw_axi_port  TUSER constant over an ejected packet
    a_tx_known                sw_axi_port  Handshake outputs known outside reset
+   a_rx_ready_after_reset    sw_axi_port  Egress readies low in reset and in the
+                                          first cycle out of reset
+   a_tx_ready_after_reset    sw_axi_port  TVALID and source readies low in reset and
+                                          in the first cycle out of reset
    a_irq_level               sw_axi_regs  irq_o equals OR(ERR_STATUS AND IRQ_ENABLE)
    a_pslverr_in_access       sw_axi_regs  PSLVERR only in an access phase
    a_event_sets_status       sw_axi_regs  A report sets a status bit
