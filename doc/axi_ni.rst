@@ -385,13 +385,12 @@ subordinate.
 -------------
 
 Three sources inject: the read requester and the write requester (class 0)
-and the completer (class 1). A source may start a packet under the rules
-below, each judged in the cycle in which the first beat is offered to the
-node.
+and the completer (class 1). In the cycle in which its first beat is offered
+to the node, a packet may start only under the rules below, where S0 and S1
+are ``node_tx_space_i[0]`` and ``node_tx_space_i[1]`` of that cycle.
 
-* A class 0 packet may start only when ``node_tx_space_i[0]`` is at least its
-  length in beats.
-* A class 1 packet may start on any non-zero ``node_tx_space_i[1]``.
+* A class 0 packet may start only when S0 is at least its length in beats.
+* A class 1 packet may start on any non-zero S1.
 * The two class 0 sources take turns. After a read request packet the write
   requester has the turn, after a write request packet the read requester,
   and out of reset the read requester. While both have a packet, only the one
@@ -399,14 +398,72 @@ node.
   packet that waits for room is therefore passed by at most one read request
   packet.
 
-Among the sources that may start, the interface picks round-robin in the order
-read requester, write requester, completer, and the source after the one last
-served comes first. The pick and the beat multiplexer are combinational, so a
-packet that may start in cycle t is offered to the node in cycle t. From its
-first beat to its last the node ingress belongs to that source, and its beats
-follow one per cycle without a gap. TDEST and TUSER carry the destination node
-and the class on every beat. The node's interface specification (section 6.5,
-ingress space) gives the rate that whole-packet admission allows.
+The choice of the source is registered, and only the offer looks at the
+space of its own cycle. The interface keeps a space bound B0 and B1, one
+register per class, reset to zero. At the end of cycle t each bound is loaded
+as follows, where a beat counts when it is accepted at the node ingress in
+cycle t and has the bound's class.
+
+* Outside a packet (no packet in progress at the node ingress in cycle t, so
+  cycle t may hold a head): the bound is the space of cycle t less the beat
+  accepted in cycle t.
+* Inside a packet (a head was accepted before cycle t and its last beat was
+  not accepted before cycle t): the bound is the previous bound less the beat
+  accepted in cycle t.
+* A result below zero is zero.
+
+In a cycle that follows a packet, the bound of its class is therefore the
+space of its head's cycle less its length, and the bound of the other class
+is the space of its head's cycle. A credit that returns to the node raises a
+bound only from the second cycle after it raises the space.
+
+In cycle t a source with a packet is a candidate when the rules above hold
+with B0 and B1 of cycle t in place of S0 and S1, its class 0 turn included.
+The interface picks round-robin among the candidates in the order read
+requester, write requester, completer, and the source after the one last
+served comes first. When no source is a candidate, it picks in the same order
+among the sources that have a packet and may start under the class 0 turn.
+The pick and the beat multiplexer depend only on registers and on the
+sources' valid, length and beat. The picked head is offered (TVALID high) in
+cycle t only when its own rule holds on S0 or S1 of cycle t. The node gives a
+non-zero space only while its TREADY is high (node interface specification,
+section 6.5), so an offered head is always accepted in the cycle in which it
+is offered. From its first beat to its last the node ingress belongs to that
+source, and its beats follow one per cycle without a gap. TDEST and TUSER
+carry the destination node and the class on every beat.
+
+A class 0 packet never starts without room for all its beats, whatever the
+bounds hold, because its head is offered only in a cycle whose own S0 covers
+its length and the node then accepts every beat of it without TREADY going
+low. Outside a packet the node's space can only grow while no beat is
+accepted, so a bound is at most the space of its cycle except in the two
+cases below. Each costs one cycle and never starts a packet early.
+
+* The space is zero while the throttle holds packet starts (node interface
+  specification, section 9) or while the node holds a beat that has no
+  credit, for example in the cycle after a tail that spent the last token.
+  The picked head is not offered. In the next cycle both bounds are zero, the
+  pick falls back to the round-robin order, and the first head is offered in
+  the first cycle whose space admits it.
+* An epoch adoption in cycle c switches the space to the VC of the new epoch
+  from cycle c+1, and that space can be lower (section 6.5 of the node
+  interface specification). A head picked in cycle c+1 on the bound of cycle
+  c is not offered unless S0 or S1 of cycle c+1 covers it. The bounds of
+  cycle c+2 hold the new space, so a response is picked in cycle c+2 when a
+  request no longer fits.
+
+A response therefore waits for a request that lacks room at most one cycle.
+When S1 of cycle t admits the response and S0 of cycle t is short of the
+request, the response is a candidate in cycle t+1 and the request is not.
+
+Where the bounds are stale the pick can differ from a pick on the space of
+the cycle, which changes only the order of sources that wait together. A
+source alone is offered in the first cycle whose own space admits it,
+through the fallback pick, so a single stream of class 0 packets of L beats
+keeps the rate of the node interface specification (section 6.5, one packet
+every max(L, 2L - 4) cycles at best) and class 1 streams at one beat per
+cycle while credits last. Injection adds no cycle at zero load, because an
+idle port's bounds hold the space of the previous cycle (section 10).
 
 8.2 Ejection
 ------------
@@ -603,10 +660,12 @@ requesters, and a "memory" is the tile memory behind one manager port.
                                                overlap.
    Parts of one FIXED write                    Each part leaves only after the response of the
                                                previous part, so the memory sees them in order.
-   A response and a request ready to inject    Round-robin (section 8.1). The response needs
-   in one cycle                                only a non-zero class 1 space and never waits
-                                               for class 0 room. Each source that may start is
-                                               picked within two packets of the others.
+   A response and a request ready to inject    Round-robin among the candidates of the space
+   in one cycle                                bounds (section 8.1). The response needs only a
+                                               non-zero class 1 space and waits for class 0
+                                               room at most one cycle. Each source that stays
+                                               a candidate is picked within two packets of the
+                                               others.
    A read and a write request ready to inject  The one with the class 0 turn starts first and
                                                the other waits behind it, even where it would
                                                fit (section 8.1).
@@ -776,7 +835,8 @@ The models fix the following rules.
    ingress space. Class 1 packets are always taken at the requester, because
    a read tag owns its buffer region and a write response only updates its
    record. Class 1 injection therefore waits only for ingress space, which
-   the fabric drains. A tracker entry is freed when its response is injected,
+   the fabric drains, and for at most one cycle behind a request that lacks
+   room (section 8.1). A tracker entry is freed when its response is injected,
    so class 0 ready returns in bounded time, and class 0 drains. The model
    holds a request at a full completer in the shared fabric room and finds no
    stuck state.

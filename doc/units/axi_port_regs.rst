@@ -30,30 +30,44 @@ The units are split into the modules below.
 2.1 Admission and pick
 ----------------------
 
-A source is admissible in cycle t under the rules of the block datasheet
-(section 8.1). The space is compared with the source's ``*_len_i`` in the
-cycle in which the head is offered, because the node's space can be higher
-one cycle earlier than in the cycle of the start. The class 0 turn is the register
-``wr_turn_q``, set when a read request packet ends and cleared when a write
-request packet ends. While both class 0 sources have a packet, the one off its
-turn is not admissible.
+The rules of the block datasheet (section 8.1) are split between a
+registered pick and an offer check. The space bounds ``space_bound_q[c]``,
+four bits per class, are loaded at every clock edge. While ``locked_q`` is
+low, which includes the cycle of a head, the bound takes
+``node_tx_space_i[c]``, less one when a beat of class c is accepted. While
+``locked_q`` is high it keeps its value, less one per accepted beat of class
+c. Both saturate at zero and reset to zero.
 
-The round-robin pointer ``first_q`` names the source with the highest
-priority. The pick searches from it in the order read, write, completer. When
-a packet's last beat is accepted, the pointer moves to the source after the
-one that sent it. A source that stays admissible is therefore picked after at
-most two packets of other sources.
+A source is a candidate when it has a packet, holds the class 0 turn where
+that applies, and its class bound covers it (at least ``*_len_i`` for class
+0, non-zero for class 1). The pick searches the candidates from the
+round-robin pointer ``first_q`` in the order read, write, completer. With no
+candidate it searches the sources that have a packet under the same turn.
+The class 0 turn is the register ``wr_turn_q``, set when a read request
+packet ends and cleared when a write request packet ends. While both class 0
+sources have a packet, the one off its turn is neither a candidate nor
+picked. When a packet's last beat is accepted, the pointer moves to the
+source after the one that sent it. A source that stays a candidate is
+therefore picked after at most two packets of other sources.
+
+The offer check is the only logic on ``node_tx_space_i`` that reaches an
+output. TVALID is the pick's valid ANDed with a compare of the space of the
+picked class against the picked length (class 0) or against zero (class 1).
+The class and length come from the pick, which depends on registers and the
+sources' outputs only, so the late space passes one four-bit compare and one
+gate. A space that passes the check is non-zero, so the node's TREADY is high
+and the head is accepted in the cycle in which it is offered.
 
 2.2 Packet lock
 ---------------
 
-The pick and the multiplexer of beat, TDEST and TUSER are combinational. In
-the first cycle in which a head is offered, the owner is stored in
-``owner_q`` and ``locked_q`` is set, so a head that waits for TREADY stays
-offered with the same beat. The lock is cleared when the beat with
-``last`` is accepted. While locked, TVALID is the owner's valid, which the
-source holds high to its last beat. The ready of a source is TREADY while it
-owns the port.
+The beat multiplexer of TDATA, TLAST, TDEST and TUSER is selected by the
+pick and never by the space. When a head without ``last`` is accepted, the
+owner is stored in ``owner_q`` and ``locked_q`` is set. The lock is cleared
+when the beat with ``last`` is accepted. While locked, TVALID is the owner's
+valid, which the source holds high to its last beat, and a beat that waits
+for TREADY stays offered with the same value. The ready of a source is TREADY
+while it owns the port.
 
 The source arrays have four slots for the two-bit source index, and the fourth
 slot is tied off so that no read of them passes the end.
@@ -120,6 +134,8 @@ option.
    a_tx_owner_stable         sw_axi_port  Owner unchanged while locked
    a_tx_req_head_fits        sw_axi_port  A class 0 head offered only into space for
                                           its whole packet
+   a_tx_head_taken           sw_axi_port  A head offered outside a packet is accepted
+                                          in the same cycle
    a_tx_rsp_head_room        sw_axi_port  A class 1 head offered only on non-zero space
    a_rd_req_class and two    sw_axi_port  Each source offers its own class
    more
