@@ -394,76 +394,47 @@ are ``node_tx_space_i[0]`` and ``node_tx_space_i[1]`` of that cycle.
 * The two class 0 sources take turns. After a read request packet the write
   requester has the turn, after a write request packet the read requester,
   and out of reset the read requester. While both have a packet, only the one
-  with the turn may start, even where the other packet would fit. A write
+  with the turn may start, even where the other would fit. A write request
   packet that waits for room is therefore passed by at most one read request
   packet.
 
-The choice of the source is registered, and only the offer looks at the
-space of its own cycle. The interface keeps a space bound B0 and B1, one
-register per class, reset to zero. At the end of cycle t each bound is loaded
-as follows, where a beat counts when it is accepted at the node ingress in
-cycle t and has the bound's class.
+Each class has one finalist, chosen from registers and the sources' own
+outputs only. The class 0 finalist is the request source that has a packet
+and holds the turn under the rule above. The class 1 finalist is the
+completer when it has a packet. A finalist fits in cycle t when its start
+rule holds on S0 or S1 of cycle t. In cycle t the interface offers (TVALID
+high) the head of the finalist that fits, and when both fit, the one that
+comes first in the round-robin order. That order is read requester, write
+requester, completer, and the source after the one last served comes first.
+When neither finalist fits, nothing is offered.
 
-* Outside a packet (no packet in progress at the node ingress in cycle t, so
-  cycle t may hold a head): the bound is the space of cycle t less the beat
-  accepted in cycle t.
-* Inside a packet (a head was accepted before cycle t and its last beat was
-  not accepted before cycle t): the bound is the previous bound less the beat
-  accepted in cycle t.
-* A result below zero is zero.
+Because a class 0 source off its turn may not start, the finalists are
+exactly the sources that can start, and the choice is a round-robin among
+the sources that may start in cycle t. A head is offered in the first cycle
+whose own space admits it, a source that may start is never held back by one
+that may not, and a response never waits for class 0 room. A source that
+stays able to start is picked within two packets of the others.
 
-In a cycle that follows a packet, the bound of its class is therefore the
-space of its head's cycle less its length, and the bound of the other class
-is the space of its head's cycle. A credit that returns to the node raises a
-bound only from the second cycle after it raises the space.
+The node gives a non-zero space only while its TREADY is high (node interface
+specification, section 6.5), so an offered head is accepted in the cycle in
+which it is offered. From its first beat to its last the node ingress belongs
+to that source, and its beats follow one per cycle without a gap. TDEST and
+TUSER carry the destination node and the class on every beat.
 
-In cycle t a source with a packet is a candidate when the rules above hold
-with B0 and B1 of cycle t in place of S0 and S1, its class 0 turn included.
-The interface picks round-robin among the candidates in the order read
-requester, write requester, completer, and the source after the one last
-served comes first. When no source is a candidate, it picks in the same order
-among the sources that have a packet and may start under the class 0 turn.
-The pick and the beat multiplexer depend only on registers and on the
-sources' valid, length and beat. The picked head is offered (TVALID high) in
-cycle t only when its own rule holds on S0 or S1 of cycle t. The node gives a
-non-zero space only while its TREADY is high (node interface specification,
-section 6.5), so an offered head is always accepted in the cycle in which it
-is offered. From its first beat to its last the node ingress belongs to that
-source, and its beats follow one per cycle without a gap. TDEST and TUSER
-carry the destination node and the class on every beat.
+The rates of the node interface specification (section 6.5) hold at the
+interface. A single stream of class 0 packets of L beats starts one packet
+every max(L, 2L - 4) cycles at best, and a class 1 stream moves one beat per
+cycle while credits last. A space held at zero by the throttle (node
+interface specification, section 9) or lowered by an epoch adoption delays a
+head only until the first cycle whose own space admits it. Injection adds no
+cycle at zero load (section 10).
 
-A class 0 packet never starts without room for all its beats, whatever the
-bounds hold, because its head is offered only in a cycle whose own S0 covers
-its length and the node then accepts every beat of it without TREADY going
-low. Outside a packet the node's space can only grow while no beat is
-accepted, so a bound is at most the space of its cycle except in the two
-cases below. Each costs one cycle and never starts a packet early.
-
-* The space is zero while the throttle holds packet starts (node interface
-  specification, section 9) or while the node holds a beat that has no
-  credit, for example in the cycle after a tail that spent the last token.
-  The picked head is not offered. In the next cycle both bounds are zero, the
-  pick falls back to the round-robin order, and the first head is offered in
-  the first cycle whose space admits it.
-* An epoch adoption in cycle c switches the space to the VC of the new epoch
-  from cycle c+1, and that space can be lower (section 6.5 of the node
-  interface specification). A head picked in cycle c+1 on the bound of cycle
-  c is not offered unless S0 or S1 of cycle c+1 covers it. The bounds of
-  cycle c+2 hold the new space, so a response is picked in cycle c+2 when a
-  request no longer fits.
-
-A response therefore waits for a request that lacks room at most one cycle.
-When S1 of cycle t admits the response and S0 of cycle t is short of the
-request, the response is a candidate in cycle t+1 and the request is not.
-
-Where the bounds are stale the pick can differ from a pick on the space of
-the cycle, which changes only the order of sources that wait together. A
-source alone is offered in the first cycle whose own space admits it,
-through the fallback pick, so a single stream of class 0 packets of L beats
-keeps the rate of the node interface specification (section 6.5, one packet
-every max(L, 2L - 4) cycles at best) and class 1 streams at one beat per
-cycle while credits last. Injection adds no cycle at zero load, because an
-idle port's bounds hold the space of the previous cycle (section 10).
+The ingress outputs (TVALID, TDATA, TLAST, TDEST and TUSER) follow the space
+of their own cycle through the two start compares, the choice between the
+finalists and a 2:1 select of their beats. The tile must therefore time the
+path from the node's space through the interface and back into the node's
+ingress within one cycle. The node's constraints drive the space by 1,250 ps
+and take the ingress beat at 1,650 ps, which leaves the interface 400 ps.
 
 8.2 Ejection
 ------------
@@ -660,11 +631,11 @@ requesters, and a "memory" is the tile memory behind one manager port.
                                                overlap.
    Parts of one FIXED write                    Each part leaves only after the response of the
                                                previous part, so the memory sees them in order.
-   A response and a request ready to inject    Round-robin among the candidates of the space
-   in one cycle                                bounds (section 8.1). The response needs only a
-                                               non-zero class 1 space and waits for class 0
-                                               room at most one cycle. Each source that stays
-                                               a candidate is picked within two packets of the
+   A response and a request ready to inject    Round-robin among the finalists that fit
+   in one cycle                                (section 8.1). The response needs only a
+                                               non-zero class 1 space and never waits for
+                                               class 0 room. Each source that stays able to
+                                               start is picked within two packets of the
                                                others.
    A read and a write request ready to inject  The one with the class 0 turn starts first and
                                                the other waits behind it, even where it would
@@ -709,7 +680,9 @@ Cycles out of reset are counted from the release of ``rst_ni`` seen by the
 interface, so cycle 1 is the cycle that ends with the first rising edge of
 ``clk_i`` after the release. In the reference mesh this is the release at the
 output of the reset synchronizer. Every ready and valid of the node port is
-driven from a register that is reset low and set at the end of cycle 1. The
+gated by the register ``out_of_reset_q``, which is reset low and set at the
+end of cycle 1. The egress readies are that register alone, while TVALID
+toward the node also depends on the space of its cycle (section 8.1). The
 node port therefore accepts and offers nothing in cycle 1
 (``node_rx_tready_o``, both bits of ``node_rx_class_ready_o`` and
 ``node_tx_tvalid_o`` are low), and it first accepts a beat at the node egress,
@@ -835,8 +808,7 @@ The models fix the following rules.
    ingress space. Class 1 packets are always taken at the requester, because
    a read tag owns its buffer region and a write response only updates its
    record. Class 1 injection therefore waits only for ingress space, which
-   the fabric drains, and for at most one cycle behind a request that lacks
-   room (section 8.1). A tracker entry is freed when its response is injected,
+   the fabric drains. A tracker entry is freed when its response is injected,
    so class 0 ready returns in bounded time, and class 0 drains. The model
    holds a request at a full completer in the shared fabric room and finds no
    stuck state.

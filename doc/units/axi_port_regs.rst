@@ -27,47 +27,45 @@ The units are split into the modules below.
 2. Injection
 ============
 
-2.1 Admission and pick
-----------------------
+2.1 Finalists and choice
+------------------------
 
-The rules of the block datasheet (section 8.1) are split between a
-registered pick and an offer check. The space bounds ``space_bound_q[c]``,
-four bits per class, are loaded at every clock edge. While ``locked_q`` is
-low, which includes the cycle of a head, the bound takes
-``node_tx_space_i[c]``, less one when a beat of class c is accepted. While
-``locked_q`` is high it keeps its value, less one per accepted beat of class
-c. Both saturate at zero and reset to zero.
+The rules of the block datasheet (section 8.1) are split into a choice of
+finalists, which sees no space, and a short choice between them on the space
+of the cycle. The class 0 turn is the register ``wr_turn_q``, set when a read
+request packet ends and cleared when a write request packet ends. The class 0
+finalist ``request_source`` is the write requester when it has a packet and
+either holds the turn or is alone, and the read requester otherwise. Its
+length and beat are read through a multiplexer selected by the sources'
+valids and ``wr_turn_q``. The completer is the class 1 finalist.
 
-A source is a candidate when it has a packet, holds the class 0 turn where
-that applies, and its class bound covers it (at least ``*_len_i`` for class
-0, non-zero for class 1). The pick searches the candidates from the
-round-robin pointer ``first_q`` in the order read, write, completer. With no
-candidate it searches the sources that have a packet under the same turn.
-The class 0 turn is the register ``wr_turn_q``, set when a read request
-packet ends and cleared when a write request packet ends. While both class 0
-sources have a packet, the one off its turn is neither a candidate nor
-picked. When a packet's last beat is accepted, the pointer moves to the
-source after the one that sent it. A source that stays a candidate is
-therefore picked after at most two packets of other sources.
+The round-robin pointer ``first_q`` names the source with the highest
+priority and moves, when a packet's last beat is accepted, to the source after
+the one that sent it. ``cpl_first`` is high when the completer comes before
+the class 0 finalist in the order read, write, completer seen from
+``first_q``. It depends on registers and valids only.
 
-The offer check is the only logic on ``node_tx_space_i`` that reaches an
-output. TVALID is the pick's valid ANDed with a compare of the space of the
-picked class against the picked length (class 0) or against zero (class 1).
-The class and length come from the pick, which depends on registers and the
-sources' outputs only, so the late space passes one four-bit compare and one
-gate. A space that passes the check is non-zero, so the node's TREADY is high
-and the head is accepted in the cycle in which it is offered.
+In each cycle ``request_fits`` compares class 0 space with the finalist's
+length and ``response_fits`` tests class 1 space for non-zero, each ANDed with
+its finalist's valid. The completer is chosen (``pick_cpl``) on
+``response_fits`` alone when ``cpl_first`` is high and on the inverse of
+``request_fits`` alone otherwise. TVALID outside a packet is the OR of the
+two compares. The late space therefore passes one four-bit compare and one
+2:1 gate before it selects the beat.
 
-2.2 Packet lock
----------------
+2.2 Packet lock and beat select
+-------------------------------
 
-The beat multiplexer of TDATA, TLAST, TDEST and TUSER is selected by the
-pick and never by the space. When a head without ``last`` is accepted, the
-owner is stored in ``owner_q`` and ``locked_q`` is set. The lock is cleared
-when the beat with ``last`` is accepted. While locked, TVALID is the owner's
-valid, which the source holds high to its last beat, and a beat that waits
-for TREADY stays offered with the same value. The ready of a source is TREADY
-while it owns the port.
+TDATA, TLAST, TDEST and TUSER are a 2:1 select between the completer's beat
+and the class 0 finalist's beat. Its select ``use_cpl`` is ``pick_cpl``
+outside a packet and the owner's class inside one. In the first cycle in
+which a head is offered, the owner is stored in ``owner_q`` and ``locked_q``
+is set, and both hold until the beat with ``last`` is accepted. While
+locked, TVALID is the owner's valid, which the source holds high to its last
+beat, and the class 0 finalist is the owner. The ready of a source is TREADY
+while it owns the port. Since the node gives space only with TREADY high, a
+head is always accepted in the cycle of its offer, and the lock from the
+offer only keeps a head stable should a node hold TREADY low.
 
 The source arrays have four slots for the two-bit source index, and the fourth
 slot is tied off so that no read of them passes the end.
@@ -135,7 +133,15 @@ option.
    a_tx_req_head_fits        sw_axi_port  A class 0 head offered only into space for
                                           its whole packet
    a_tx_head_taken           sw_axi_port  A head offered outside a packet is accepted
-                                          in the same cycle
+                                          in the same cycle, which checks the node's
+                                          rule of space only with TREADY
+   a_tx_turn                 sw_axi_port  A request head offered while both requesters
+                                          have a packet belongs to the one with the turn
+   a_tx_finalist_held        sw_axi_port  The class 0 finalist stays the same while both
+                                          requesters wait and nothing is offered
+   a_tx_class_choice         sw_axi_port  The head offered is a finalist that fits, the
+                                          completer only when it comes first or the
+                                          request does not fit
    a_tx_rsp_head_room        sw_axi_port  A class 1 head offered only on non-zero space
    a_rd_req_class and two    sw_axi_port  Each source offers its own class
    more
@@ -173,6 +179,9 @@ the AXI5 network interface on ``sw_axi_mesh_tb``, which instantiates one
 with assertions on every tile. The register block has a unit testbench
 written from the block datasheet (``make -C dv/unit test UNIT=axiregs``),
 which reaches its two cover points and the saturation of its counters, and
-the mesh tests check it through APB as well. The C header
+the mesh tests check it through APB as well. The proof ``head_waits.sby``
+(``make -C dv/coverage proofs``) shows for the port wired to the node's own
+ingress, with free credits, state word and resets, that a head never waits
+for TREADY. The C header
 ``include/sw_axi_ni_regs.h`` carries the register map of the block datasheet
 (section 9.2).
