@@ -73,40 +73,20 @@ module sw_axi_port
   logic         [SOURCE_SLOTS-1:0]                valid;
   sw_axi_beat_t [SOURCE_SLOTS-1:0]                beat;
   logic         [SOURCE_SLOTS-1:0][PKT_LEN_W-1:0] len;
-  logic         [SOURCE_SLOTS-1:0]                admissible;
 
-  assign valid[SOURCE_SLOTS-1]      = 1'b0;
-  assign beat[SOURCE_SLOTS-1]       = '0;
-  assign len[SOURCE_SLOTS-1]        = '0;
-  assign admissible[SOURCE_SLOTS-1] = 1'b0;
+  assign valid[SOURCE_SLOTS-1] = 1'b0;
+  assign beat[SOURCE_SLOTS-1]  = '0;
+  assign len[SOURCE_SLOTS-1]   = '0;
 
-  assign valid[SRC_RD]              = rd_req_valid_i;
-  assign valid[SRC_WR]              = wr_req_valid_i;
-  assign valid[SRC_CPL]             = cpl_rsp_valid_i;
-  assign beat[SRC_RD]               = rd_req_beat_i;
-  assign beat[SRC_WR]               = wr_req_beat_i;
-  assign beat[SRC_CPL]              = cpl_rsp_beat_i;
-  assign len[SRC_RD]                = rd_req_len_i;
-  assign len[SRC_WR]                = wr_req_len_i;
-  assign len[SRC_CPL]               = cpl_rsp_len_i;
-
-  // The two request sources take turns, kept apart from the round-robin
-  // pointer, so a long packet that waits for room is passed by at most one
-  // packet of the other request source.
-  sw_axi_source_e first_q;
-  sw_axi_source_e first_d;
-  logic           wr_turn_q;
-  logic           wr_turn_d;
-  logic           rd_turn;
-  logic           wr_turn;
-
-  assign rd_turn             = rd_req_valid_i && (!wr_req_valid_i || !wr_turn_q);
-  assign wr_turn             = wr_req_valid_i && (!rd_req_valid_i || wr_turn_q);
-
-  // Requests start only into room for the whole packet, responses on any room
-  assign admissible[SRC_RD]  = rd_turn && (node_tx_space_i[CLASS_REQ] >= rd_req_len_i);
-  assign admissible[SRC_WR]  = wr_turn && (node_tx_space_i[CLASS_REQ] >= wr_req_len_i);
-  assign admissible[SRC_CPL] = cpl_rsp_valid_i && (node_tx_space_i[CLASS_RSP] != '0);
+  assign valid[SRC_RD]         = rd_req_valid_i;
+  assign valid[SRC_WR]         = wr_req_valid_i;
+  assign valid[SRC_CPL]        = cpl_rsp_valid_i;
+  assign beat[SRC_RD]          = rd_req_beat_i;
+  assign beat[SRC_WR]          = wr_req_beat_i;
+  assign beat[SRC_CPL]         = cpl_rsp_beat_i;
+  assign len[SRC_RD]           = rd_req_len_i;
+  assign len[SRC_WR]           = wr_req_len_i;
+  assign len[SRC_CPL]          = cpl_rsp_len_i;
 
   // --------------------------------------------------------------------------
   // Out of reset
@@ -125,48 +105,83 @@ module sw_axi_port
   end
 
   // --------------------------------------------------------------------------
-  // Round-robin pick among admissible sources
+  // Finalists
   // --------------------------------------------------------------------------
+  // Each class has one finalist chosen from registers and the sources' own
+  // outputs. The node's space never reaches these signals, so the beat
+  // multiplexer behind them settles before the space arrives.
   function automatic sw_axi_source_e next_source(sw_axi_source_e source);
     return (source == SRC_CPL) ? SRC_RD : sw_axi_source_e'(source + 2'd1);
   endfunction
 
-  sw_axi_source_e candidate;
-  sw_axi_source_e pick;
-  logic           pick_valid;
+  sw_axi_source_e                 first_q;
+  sw_axi_source_e                 first_d;
+  logic                           wr_turn_q;
+  logic                           wr_turn_d;
+  logic                           locked_q;
+  logic                           locked_d;
+  sw_axi_source_e                 owner_q;
+  sw_axi_source_e                 owner_d;
+
+  logic                           wr_turn;
+  sw_axi_source_e                 request_source;
+  logic                           request_valid;
+  logic           [PKT_LEN_W-1:0] request_len;
+  sw_axi_beat_t                   request_beat;
+  logic                           cpl_first;
+
+  // Class 0 turn
+  assign wr_turn       = wr_req_valid_i && (!rd_req_valid_i || wr_turn_q);
+  assign request_valid = rd_req_valid_i || wr_req_valid_i;
 
   always_comb begin
-    pick       = SRC_RD;
-    pick_valid = 1'b0;
-    candidate  = first_q;
-    for (int step = 0; step < NUM_SOURCES; step++) begin
-      if (!pick_valid && admissible[candidate]) begin
-        pick       = candidate;
-        pick_valid = 1'b1;
-      end
-      candidate = next_source(candidate);
+    if (locked_q) begin
+      request_source = (owner_q == SRC_WR) ? SRC_WR : SRC_RD;
+    end else begin
+      request_source = wr_turn ? SRC_WR : SRC_RD;
     end
   end
 
+  assign request_len  = len[request_source];
+  assign request_beat = beat[request_source];
+
+  // Completer ahead of the class 0 finalist in the round-robin order
+  assign cpl_first    = (first_q == SRC_CPL) || (first_q == SRC_WR && request_source == SRC_RD);
+
   // --------------------------------------------------------------------------
-  // Packet lock
+  // Start rules on the space of the cycle
   // --------------------------------------------------------------------------
-  // The owner is locked from the first cycle its head is presented, so a head
-  // that waits for TREADY stays valid and stable as AXI4-Stream requires.
-  logic           locked_q;
-  logic           locked_d;
-  sw_axi_source_e owner_q;
-  sw_axi_source_e owner_d;
+  // Only these compares and the class choice below follow the space. When the
+  // completer comes first the choice looks at class 1 space alone, and
+  // otherwise at the class 0 compare alone, so the select of the beat
+  // multiplexer waits for one compare and one 2:1 gate.
+  logic           request_fits;
+  logic           response_fits;
+  logic           pick_cpl;
+  logic           pick_valid;
+  logic           use_cpl;
   sw_axi_source_e owner;
   logic           tx_valid;
   logic           tx_fire;
   logic           tx_done;
 
-  assign owner    = locked_q ? owner_q : pick;
-  assign tx_valid = out_of_reset_q && (locked_q ? valid[owner_q] : pick_valid);
-  assign tx_fire  = tx_valid && node_tx_tready_i;
-  assign tx_done  = tx_fire && beat[owner].last;
+  assign request_fits  = request_valid && (node_tx_space_i[CLASS_REQ] >= request_len);
+  assign response_fits = cpl_rsp_valid_i && (node_tx_space_i[CLASS_RSP] != '0);
+  assign pick_cpl      = cpl_first ? response_fits : !request_fits;
+  assign pick_valid    = request_fits || response_fits;
 
+  assign use_cpl       = locked_q ? (owner_q == SRC_CPL) : pick_cpl;
+  assign owner         = use_cpl ? SRC_CPL : request_source;
+  assign tx_valid      = out_of_reset_q && (locked_q ? valid[owner_q] : pick_valid);
+  assign tx_fire       = tx_valid && node_tx_tready_i;
+  assign tx_done       = tx_fire && beat[owner].last;
+
+  // --------------------------------------------------------------------------
+  // Packet lock, turn and round-robin pointer
+  // --------------------------------------------------------------------------
+  // The owner is locked from the first cycle its head is offered, so a head
+  // that waited for TREADY would stay valid and stable as AXI4-Stream
+  // requires, although the node never gives space without TREADY.
   always_comb begin
     locked_d  = locked_q;
     owner_d   = owner_q;
@@ -203,36 +218,7 @@ module sw_axi_port
   // --------------------------------------------------------------------------
   // Node ingress
   // --------------------------------------------------------------------------
-  // The space arrives late from the node, so the beat multiplexer is split.
-  // The request beat is chosen from registered state alone, because the two
-  // request sources never hold the turn together, and the space only decides
-  // between that beat and the response beat. Outside a pick the beat is not
-  // valid and its value is free.
-  sw_axi_source_e request_source;
-  sw_axi_beat_t   request_beat;
-  logic           pick_cpl;
-  logic           use_cpl;
-
-  always_comb begin
-    if (locked_q) begin
-      request_source = (owner_q == SRC_WR) ? SRC_WR : SRC_RD;
-    end else begin
-      request_source = wr_turn ? SRC_WR : SRC_RD;
-    end
-  end
-
-  assign request_beat = beat[request_source];
-
-  always_comb begin
-    unique case (first_q)
-      SRC_RD:  pick_cpl = admissible[SRC_CPL] && !admissible[SRC_RD] && !admissible[SRC_WR];
-      SRC_WR:  pick_cpl = admissible[SRC_CPL] && !admissible[SRC_WR];
-      default: pick_cpl = admissible[SRC_CPL];
-    endcase
-  end
-
-  assign use_cpl = locked_q ? (owner_q == SRC_CPL) : pick_cpl;
-
+  // Outside an offer the beat is not valid and its value is free.
   assign node_tx_tvalid_o = tx_valid;
   assign node_tx_tdata_o = use_cpl ? beat[SRC_CPL].data : request_beat.data;
   assign node_tx_tlast_o = use_cpl ? beat[SRC_CPL].last : request_beat.last;
@@ -325,9 +311,6 @@ module sw_axi_port
                        node_tx_tdata_o, node_tx_tlast_o, node_tx_tdest_o, node_tx_tuser_o})
   `SW_ASSERT(a_tx_no_bubble, locked_q |-> node_tx_tvalid_o)
   `SW_ASSERT(a_tx_owner_stable, locked_q |-> owner == owner_q)
-  `SW_ASSERT(a_tx_split_mux,
-             tx_valid |-> use_cpl == (owner == SRC_CPL) && (use_cpl || request_source == owner))
-
   // A request head is offered only into room for its whole packet
   `SW_ASSERT(
       a_tx_req_head_fits,
@@ -352,13 +335,47 @@ module sw_axi_port
              |-> !node_tx_tvalid_o && {rd_req_ready_o, wr_req_ready_o, cpl_rsp_ready_o} == '0,
              clk_i, 1'b1)
 
+  // The node drives non-zero space only while its TREADY is high, so every
+  // head is taken in the cycle of its offer.
+  `SW_ASSERT(a_tx_head_taken, !locked_q && node_tx_tvalid_o |-> node_tx_tready_i)
+
+  // Never idle while a source may start under the rules of its class
+`ifndef SYNTHESIS
+  logic rd_may_start;
+  logic wr_may_start;
+  logic cpl_may_start;
+
+  assign rd_may_start = rd_req_valid_i && (!wr_req_valid_i || !wr_turn_q)
+      && node_tx_space_i[CLASS_REQ] >= rd_req_len_i;
+  assign wr_may_start = wr_req_valid_i && (!rd_req_valid_i || wr_turn_q)
+      && node_tx_space_i[CLASS_REQ] >= wr_req_len_i;
+  assign cpl_may_start = cpl_rsp_valid_i && node_tx_space_i[CLASS_RSP] != '0;
+`endif
+
+  `SW_ASSERT(
+      a_tx_no_idle,
+      out_of_reset_q && !locked_q && (rd_may_start || wr_may_start || cpl_may_start) |-> node_tx_tvalid_o)
+
+  // Class 0 turn and finalists
+  `SW_ASSERT(
+      a_tx_turn,
+      !locked_q && tx_valid && rd_req_valid_i && wr_req_valid_i && owner != SRC_CPL |-> owner == (wr_turn_q ? SRC_WR : SRC_RD))
+  `SW_ASSERT(
+      a_tx_finalist_held,
+      !locked_q && !tx_valid && rd_req_valid_i && wr_req_valid_i |=> !(rd_req_valid_i && wr_req_valid_i) || request_source == $past
+      (request_source))
+  `SW_ASSERT(
+      a_tx_class_choice,
+      !locked_q && tx_valid |-> (use_cpl ? response_fits && (cpl_first || !request_fits) : request_fits && (!cpl_first || !response_fits)))
+
   `SW_COVER(c_tx_head_waits, !locked_q && node_tx_tvalid_o && !node_tx_tready_i)
-  `SW_COVER(c_rsp_passes_blocked_req,
-            valid[SRC_RD] && !admissible[SRC_RD] && tx_fire && owner == SRC_CPL && !locked_q)
+  `SW_COVER(
+      c_rsp_passes_blocked_req,
+      request_valid && !request_fits && tx_fire && owner == SRC_CPL && !locked_q && !cpl_first)
   `SW_COVER(c_all_sources_wait, &valid[NUM_SOURCES-1:0] && !locked_q)
   `SW_COVER(
       c_request_holds_turn,
-      wr_turn && rd_req_valid_i && !admissible[SRC_WR] && node_tx_space_i[CLASS_REQ] >= rd_req_len_i)
+      wr_turn && rd_req_valid_i && !request_fits && node_tx_space_i[CLASS_REQ] >= rd_req_len_i)
 
 endmodule
 
