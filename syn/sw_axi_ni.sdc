@@ -38,6 +38,13 @@ set node_out_min  -40
 set space_in_max  1250
 set space_in_min  40
 
+# The injection outputs follow the space through one compare and a 2:1
+# select, so they cannot meet the node's two thirds. The node's constraints
+# take its ingress inputs at 1,650 ps, and the output delay below is what is
+# left of the period after that arrival and the clock uncertainty.
+set ingress_out_max 1375
+set ingress_out_min -40
+
 # Ports are picked by name, inputs ending in _i and outputs in _o. A pattern
 # that matches nothing raises an error, which fails the synthesis run, and so
 # does a port that no pattern picks.
@@ -93,24 +100,8 @@ input_budget  {node_tx_tready_i node_rx_tvalid_i node_rx_tdata_i* node_rx_tlast_
                node_rx_tid_i* node_rx_tuser_i} $node_in_max $node_in_min
 input_budget  {node_tx_space_i*} $space_in_max $space_in_min
 output_budget {node_tx_tvalid_o node_tx_tdata_o* node_tx_tlast_o node_tx_tdest_o*
-               node_tx_tuser_o node_rx_tready_o node_rx_class_ready_o*} \
-              $node_out_max $node_out_min
-
-# ----------------------------------------------------------------------------
-# Injection through path
-# ----------------------------------------------------------------------------
-# The injection pick is combinational from the space to the offered beat, so
-# the path runs from the node's credit counters through the interface and
-# back into the node's ingress within one cycle, and the tile must time it as
-# one path. The interface's own share is 500 ps less the clock uncertainty,
-# so the beat reaches the node by 1,650 ps and the node keeps the rest of the
-# cycle for its ingress logic. The maximum delay counts the port delays on
-# both ends, so they are added to the share.
-set through_max   500
-set_max_delay [expr {$space_in_max + $through_max + $node_out_max}] \
-  -from [ports_of {node_tx_space_i*}] \
-  -to [ports_of {node_tx_tvalid_o node_tx_tdata_o* node_tx_tlast_o node_tx_tdest_o*
-                 node_tx_tuser_o}]
+               node_tx_tuser_o} $ingress_out_max $ingress_out_min
+output_budget {node_rx_tready_o node_rx_class_ready_o*} $node_out_max $node_out_min
 
 # ----------------------------------------------------------------------------
 # Untimed inputs

@@ -34,6 +34,10 @@ set node_in_max     2075
 set node_out_max    2075
 set space_in_max    1250
 
+# The injection outputs follow the space through one compare and a 2:1
+# select. They are due at the node's own ingress budget of 1,650 ps.
+set ingress_out_max [expr {$period - $setup_uncertainty - 1650}]
+
 # Status toward the register block is registered on both sides and gets the
 # node's unit budget of 30% of the period at each end.
 set status_in_max   [expr {0.30 * $period}]
@@ -45,7 +49,7 @@ set status_out_max  [expr {0.30 * $period}]
 # takes over. The clock uncertainty is charged to the second unit alone, for
 # setup and hold, so the two shares add up to the budget of the whole
 # interface.
-#   offer     source register through the node port, out to the node by 950 ps
+#   offer     source register through the node port, out to the node by 1,650 ps
 #   ready     TREADY at 2,075 ps through the node port to the source registers
 #   delivery  node beat at 2,075 ps through the node port to the sink registers
 #   class     completer register through the node port to the class ready
@@ -123,7 +127,8 @@ input_budget  {node_tx_tready_i node_rx_tvalid_i node_rx_tdata_i* node_rx_tlast_
                node_rx_tid_i* node_rx_tuser_i} $node_in_max
 input_budget  {node_tx_space_i*} $space_in_max
 output_budget {node_tx_tvalid_o node_tx_tdata_o* node_tx_tlast_o node_tx_tdest_o*
-               node_tx_tuser_o node_rx_tready_o node_rx_class_ready_o*} $node_out_max
+               node_tx_tuser_o} $ingress_out_max
+output_budget {node_rx_tready_o node_rx_class_ready_o*} $node_out_max
 
 # Offer, read and write paths and the completer to the node port
 cut_output    {req_valid_o req_len_o* rsp_valid_o rsp_len_o*} $offer_at
@@ -160,22 +165,6 @@ foreach port [concat [all_inputs] [all_outputs]] {
   if {[lsearch -exact $budgeted $port] < 0} {
     error "sw_axi_unit.sdc: port [get_full_name $port] has no budget"
   }
-}
-
-# ----------------------------------------------------------------------------
-# Injection through path
-# ----------------------------------------------------------------------------
-# The injection pick is combinational from the node's space to the offered
-# beat, as in the interface's own constraints. The maximum delay counts the
-# port delays on both ends, so the node port keeps 500 ps for the pick and
-# the node receives the beat by 1,650 ps.
-set through_max 500
-set space_ports [get_ports -quiet node_tx_space_i*]
-if {[llength $space_ports] > 0} {
-  set_max_delay [expr {$space_in_max + $through_max + $node_out_max}] \
-    -from $space_ports \
-    -to [ports_of {node_tx_tvalid_o node_tx_tdata_o* node_tx_tlast_o node_tx_tdest_o*
-                   node_tx_tuser_o}]
 }
 
 # ----------------------------------------------------------------------------
