@@ -135,6 +135,8 @@ option.
    a_tx_head_taken           sw_axi_port  A head offered outside a packet is accepted
                                           in the same cycle, which checks the node's
                                           rule of space only with TREADY
+   a_tx_no_idle              sw_axi_port  TVALID high outside a packet whenever a source
+                                          may start under its own rule and the turn
    a_tx_turn                 sw_axi_port  A request head offered while both requesters
                                           have a packet belongs to the one with the turn
    a_tx_finalist_held        sw_axi_port  The class 0 finalist stays the same while both
