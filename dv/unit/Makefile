@@ -138,6 +138,15 @@ RUNS_axiregs := \
   axi_regs:axiregs:sw_axi_regs_tb:test_regs: \
   axi_regs_lone:axiregs:sw_axi_regs_tb:test_lone:
 
+# AXI5 NI node port, injection choice against the block datasheet
+AXI_PORT_FILES := \
+  rtl/sw_pkg.sv \
+  rtl/sw_axi_pkg.sv \
+  rtl/sw_axi_port.sv
+
+RUNS_axiport := \
+  axi_port:axiport:sw_axi_port_tb:test_port:
+
 MODULE_route    := test_route_unit
 MODULE_alloc    := test_allocators
 MODULE_sideband := test_sideband
@@ -158,6 +167,8 @@ MODULE_axiwrind := sw_axi_wr_ind_test
 FILES_axiwrind  := $(AXI_WR_FILES)
 MODULE_axiregs  := sw_axi_regs_test
 FILES_axiregs   := $(AXI_REGS_FILES)
+MODULE_axiport  := sw_axi_port_test
+FILES_axiport   := $(AXI_PORT_FILES)
 
 # Test cases that fail against the specification and stay in as known issues,
 # each listed with its reason in the unit test section of the documentation.
@@ -171,7 +182,7 @@ KNOWN_ISSUES ?= axi_regs_lone
 # of that B moves the B one cycle later.
 KNOWN_ISSUES += axi_wr_default/test_wr_chain axi_wr_mid/test_wr_chain
 
-UNITS     := $(if $(strip $(UNIT)),$(UNIT),route alloc sideband axird axirdind axiwr axiwrind cpl cplind axiregs)
+UNITS     := $(if $(strip $(UNIT)),$(UNIT),route alloc sideband axird axirdind axiwr axiwrind cpl cplind axiregs axiport)
 fields     = $(subst :, ,$(1))
 RUNS      := $(foreach u,$(UNITS),$(RUNS_$(u)))
 RUNS      := $(if $(strip $(ONLY)),$(foreach r,$(RUNS),$(if $(filter $(ONLY),$(word 1,$(call fields,$(r)))),$(r))),$(RUNS))
