@@ -175,10 +175,18 @@ The cover points ``c_tx_head_waits``, ``c_rsp_passes_blocked_req``,
 7. Verification
 ===============
 
-The port has no testbench of its own. It is exercised by the mesh tests of
-the AXI5 network interface on ``sw_axi_mesh_tb``, which instantiates one
-``sw_axi_ni`` at every node of ``sw_mesh`` and checks the injection rules
-with assertions on every tile. The register block has a unit testbench
+The port is exercised by the mesh tests of the AXI5 network interface on
+``sw_axi_mesh_tb``, which instantiates one ``sw_axi_ni`` at every node of
+``sw_mesh`` and checks the injection rules with assertions on every tile. Its
+injection choice also has a unit testbench (``make -C dv/unit test
+UNIT=axiport``), whose model of the rule of the block datasheet (section 8.1)
+is written without the RTL's finalist signals. It checks the offered source,
+beat and readies in every cycle of three cases: a throttle release with a
+write and a response waiting and room for the response alone, a write stream
+beside a response held on zero class 1 space followed by a write after a
+response, and 6,000 cycles of random packets, space and throttle stretches.
+Its node gives space only while TREADY is high and holds TREADY high through
+an admitted packet. The register block has a unit testbench
 written from the block datasheet (``make -C dv/unit test UNIT=axiregs``),
 which reaches its two cover points and the saturation of its counters, and
 the mesh tests check it through APB as well. The proof ``head_waits.sby``
