@@ -134,6 +134,15 @@ findings are listed in the table below. The cases that the protocol model
 found afterwards are given in the interface datasheet (protocol model
 section), each with its test.
 
+A later change of the injection rule at the node port, which moved the
+source pick onto registered bounds of the node's space so that the path from
+the space to the offered beat would leave the critical path, was reviewed in
+the same way from the requirements, the specifications and the change, with
+cases worked through a cycle model. Findings A7 to A12 record that review. The
+rule was then revised: each class has one finalist chosen without the space,
+and only the choice between the two finalists looks at the space of the
+cycle, so the port behaves in every cycle as it did before the change.
+
 .. table:: Findings of the AXI5 network interface review
 
    ===  ========================================  ========  ============================================  ==============================
@@ -156,4 +165,25 @@ section), each with its test.
         node's flops                                        the PDK's 1R1W register-file macros           21,957 flops); make pnr-axi,
                                                                                                           the macros placed in the read
                                                                                                           path and completer layouts
+   A7   A pick on a stale space bound takes a     Medium    No bounds. One finalist per class is chosen   axi_port unit test (review
+        source that cannot start while another              from registers and the sources, and the       cases); a_tx_no_idle assertion
+        fits (6-beat writes every 9 cycles                  space of the cycle chooses between the two,   in the mesh tests;
+        instead of 8, 16-beat writes at 0.55 W              so a source that may start is never held by   read_throughput and
+        beats per cycle)                                    one that may not                              write_throughput on 4×4×4
+   A8   A bound stale after a packet passes a     Medium    As A7                                         As A7
+        write that fits by a whole response
+        packet (5-beat writes at 0.50 W beats
+        per cycle)
+   A9   The throttle release and the raise of a   Low       Bounds removed. A head is offered in the      axi_port unit test (throttle
+        bound were stated one cycle early                   first cycle whose own space admits it         release); the mesh tests do
+                                                                                                          not engage the throttle
+   A10  Rule 8 of the protocol model claimed a    Low       Claim removed. A response never waits for     a_tx_no_idle assertion
+        wait behind class 0 room that no model              class 0 room (interface datasheet, section
+        checks                                              8.1)
+   A11  The reset section said every valid of     Low       Every ready and valid is gated by the         reset_first_cycle test,
+        the node port comes from a register,                out-of-reset register, and TVALID also        a_tx_ready_after_reset
+        while TVALID follows the space                      follows the space of its cycle                assertion
+   A12  A head offered while TREADY is low would  Low       The lock is set on the first offer. The       head_waits proof (make -C
+        be withdrawn, the lock being set only               node's rule of space only with TREADY is      dv/coverage proofs),
+        on acceptance                                       checked at the port                           a_tx_head_taken assertion
    ===  ========================================  ========  ============================================  ==============================
