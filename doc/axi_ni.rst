@@ -387,28 +387,56 @@ subordinate.
 -------------
 
 Three sources inject: the read requester and the write requester (class 0)
-and the completer (class 1). A source may start a packet under the rules
-below, each judged in the cycle in which the first beat is offered to the
-node.
+and the completer (class 1). In the cycle in which its first beat is offered
+to the node, a packet may start only under the rules below, where S0 and S1
+are ``node_tx_space_i[0]`` and ``node_tx_space_i[1]`` of that cycle.
 
-* A class 0 packet may start only when ``node_tx_space_i[0]`` is at least its
-  length in beats.
-* A class 1 packet may start on any non-zero ``node_tx_space_i[1]``.
+* A class 0 packet may start only when S0 is at least its length in beats.
+* A class 1 packet may start on any non-zero S1.
 * The two class 0 sources take turns. After a read request packet the write
   requester has the turn, after a write request packet the read requester,
   and out of reset the read requester. While both have a packet, only the one
-  with the turn may start, even where the other packet would fit. A write
+  with the turn may start, even where the other would fit. A write request
   packet that waits for room is therefore passed by at most one read request
   packet.
 
-Among the sources that may start, the interface picks round-robin in the order
-read requester, write requester, completer, and the source after the one last
-served comes first. The pick and the beat multiplexer are combinational, so a
-packet that may start in cycle t is offered to the node in cycle t. From its
-first beat to its last the node ingress belongs to that source, and its beats
-follow one per cycle without a gap. TDEST and TUSER carry the destination node
-and the class on every beat. The node's interface specification (section 6.5,
-ingress space) gives the rate that whole-packet admission allows.
+Each class has one finalist, chosen from registers and the sources' own
+outputs only. The class 0 finalist is the request source that has a packet
+and holds the turn under the rule above. The class 1 finalist is the
+completer when it has a packet. A finalist fits in cycle t when its start
+rule holds on S0 or S1 of cycle t. In cycle t the interface offers (TVALID
+high) the head of the finalist that fits, and when both fit, the one that
+comes first in the round-robin order. That order is read requester, write
+requester, completer, and the source after the one last served comes first.
+When neither finalist fits, nothing is offered.
+
+Because a class 0 source off its turn may not start, the finalists are
+exactly the sources that can start, and the choice is a round-robin among
+the sources that may start in cycle t. A head is offered in the first cycle
+whose own space admits it, a source that may start is never held back by one
+that may not, and a response never waits for class 0 room. A source that
+stays able to start is picked within two packets of the others.
+
+The node gives a non-zero space only while its TREADY is high (node interface
+specification, section 6.5), so an offered head is accepted in the cycle in
+which it is offered. From its first beat to its last the node ingress belongs
+to that source, and its beats follow one per cycle without a gap. TDEST and
+TUSER carry the destination node and the class on every beat.
+
+The rates of the node interface specification (section 6.5) hold at the
+interface. A single stream of class 0 packets of L beats starts one packet
+every max(L, 2L - 4) cycles at best, and a class 1 stream moves one beat per
+cycle while credits last. A space held at zero by the throttle (node
+interface specification, section 9) or lowered by an epoch adoption delays a
+head only until the first cycle whose own space admits it. Injection adds no
+cycle at zero load (section 10).
+
+The ingress outputs (TVALID, TDATA, TLAST, TDEST and TUSER) follow the space
+of their own cycle through the two start compares, the choice between the
+finalists and a 2:1 select of their beats. The tile must therefore time the
+path from the node's space through the interface and back into the node's
+ingress within one cycle. The node's constraints drive the space by 1,250 ps
+and take the ingress beat at 1,650 ps, which leaves the interface 400 ps.
 
 8.2 Ejection
 ------------
@@ -430,16 +458,16 @@ A beat reaches its sink in the cycle of its handshake at the node egress, with
 TID as the source node. The read return drops and counts a packet whose kind
 or length does not match its tag (section 6), including a class 1 packet with
 a request kind. Every sink takes one beat per cycle, so ``node_rx_tready_o``
-is high in every cycle outside reset.
+is high in every cycle from the second cycle out of reset.
 
-Class 1 ready is high in every cycle outside reset, because every response was
+Class 1 ready is high in every cycle from the second cycle out of reset, because every response was
 given its space when its request left. Class 0 ready is the completer's room
 signal and follows the sampling rule of the node's interface specification
 (section 6.6, egress class ready). It is a register, high in cycle t exactly when, after cycle
 t−1, at least two tracker entries and at least ten write staging beats are
 free. A read request packet takes one entry, and a write request packet one
 entry and one staging beat per beat after its header. Both readies are low in
-reset.
+reset and in the first cycle out of reset (section 12).
 
 9 Registers
 ===========
@@ -633,10 +661,12 @@ requesters, and a "memory" is the tile memory behind one manager port.
                                                overlap.
    Parts of one FIXED write                    Each part leaves only after the response of the
                                                previous part, so the memory sees them in order.
-   A response and a request ready to inject    Round-robin (section 8.1). The response needs
-   in one cycle                                only a non-zero class 1 space and never waits
-                                               for class 0 room. Each source that may start is
-                                               picked within two packets of the others.
+   A response and a request ready to inject    Round-robin among the finalists that fit
+   in one cycle                                (section 8.1). The response needs only a
+                                               non-zero class 1 space and never waits for
+                                               class 0 room. Each source that stays able to
+                                               start is picked within two packets of the
+                                               others.
    A read and a write request ready to inject  The one with the class 0 turn starts first and
                                                the other waits behind it, even where it would
                                                fit (section 8.1).
@@ -695,6 +725,19 @@ each of them accepts a transfer when one is offered from the first cycle.
    Manager R           rready       2
    Manager B           bready       2
    ==================  ===========  =====================
+
+Cycles out of reset are counted from the release of ``rst_ni`` seen by the
+interface, so cycle 1 is the cycle that ends with the first rising edge of
+``clk_i`` after the release. In the reference mesh this is the release at the
+output of the reset synchronizer. Every ready and valid of the node port is
+gated by the register ``out_of_reset_q``, which is reset low and set at the
+end of cycle 1. The egress readies are that register alone, while TVALID
+toward the node also depends on the space of its cycle (section 8.1). The
+node port therefore accepts and offers nothing in cycle 1
+(``node_rx_tready_o``, both bits of ``node_rx_class_ready_o`` and
+``node_tx_tvalid_o`` are low), and it first accepts a beat at the node egress,
+or offers one at the node ingress, in cycle 2. The reset net reaches only the
+asynchronous reset of registers and is never part of the logic of an output.
 
 A reset in mid-traffic can leave part of a write in the tile memory: the
 parts that reached it before the reset stay written, and no B is given for

@@ -27,33 +27,45 @@ The units are split into the modules below.
 2. Injection
 ============
 
-2.1 Admission and pick
-----------------------
+2.1 Finalists and choice
+------------------------
 
-A source is admissible in cycle t under the rules of the block datasheet
-(section 8.1). The space is compared with the source's ``*_len_i`` in the
-cycle in which the head is offered, because the node's space can be higher
-one cycle earlier than in the cycle of the start. The class 0 turn is the register
-``wr_turn_q``, set when a read request packet ends and cleared when a write
-request packet ends. While both class 0 sources have a packet, the one off its
-turn is not admissible.
+The rules of the block datasheet (section 8.1) are split into a choice of
+finalists, which sees no space, and a short choice between them on the space
+of the cycle. The class 0 turn is the register ``wr_turn_q``, set when a read
+request packet ends and cleared when a write request packet ends. The class 0
+finalist ``request_source`` is the write requester when it has a packet and
+either holds the turn or is alone, and the read requester otherwise. Its
+length and beat are read through a multiplexer selected by the sources'
+valids and ``wr_turn_q``. The completer is the class 1 finalist.
 
 The round-robin pointer ``first_q`` names the source with the highest
-priority. The pick searches from it in the order read, write, completer. When
-a packet's last beat is accepted, the pointer moves to the source after the
-one that sent it. A source that stays admissible is therefore picked after at
-most two packets of other sources.
+priority and moves, when a packet's last beat is accepted, to the source after
+the one that sent it. ``cpl_first`` is high when the completer comes before
+the class 0 finalist in the order read, write, completer seen from
+``first_q``. It depends on registers and valids only.
 
-2.2 Packet lock
----------------
+In each cycle ``request_fits`` compares class 0 space with the finalist's
+length and ``response_fits`` tests class 1 space for non-zero, each ANDed with
+its finalist's valid. The completer is chosen (``pick_cpl``) on
+``response_fits`` alone when ``cpl_first`` is high and on the inverse of
+``request_fits`` alone otherwise. TVALID outside a packet is the OR of the
+two compares. The late space therefore passes one four-bit compare and one
+2:1 gate before it selects the beat.
 
-The pick and the multiplexer of beat, TDEST and TUSER are combinational. In
-the first cycle in which a head is offered, the owner is stored in
-``owner_q`` and ``locked_q`` is set, so a head that waits for TREADY stays
-offered with the same beat. The lock is cleared when the beat with
-``last`` is accepted. While locked, TVALID is the owner's valid, which the
-source holds high to its last beat. The ready of a source is TREADY while it
-owns the port.
+2.2 Packet lock and beat select
+-------------------------------
+
+TDATA, TLAST, TDEST and TUSER are a 2:1 select between the completer's beat
+and the class 0 finalist's beat. Its select ``use_cpl`` is ``pick_cpl``
+outside a packet and the owner's class inside one. In the first cycle in
+which a head is offered, the owner is stored in ``owner_q`` and ``locked_q``
+is set, and both hold until the beat with ``last`` is accepted. While
+locked, TVALID is the owner's valid, which the source holds high to its last
+beat, and the class 0 finalist is the owner. The ready of a source is TREADY
+while it owns the port. Since the node gives space only with TREADY high, a
+head is always accepted in the cycle of its offer, and the lock from the
+offer only keeps a head stable should a node hold TREADY low.
 
 The source arrays have four slots for the two-bit source index, and the fourth
 slot is tied off so that no read of them passes the end.
@@ -68,9 +80,9 @@ of the header. The valid of a sink is the egress handshake of a beat for that
 sink. The beat carries TDATA, TLAST, TID as the node and TUSER as the class to
 all three sinks.
 
-``node_rx_tready_o`` and class 1 ready are the reset net itself, so they are
-low for exactly the time the block is in reset. Class 0 ready is the
-completer's register ANDed with the reset net.
+``node_rx_tready_o`` and class 1 ready are the register ``out_of_reset_q``,
+which is reset low and set at the first clock edge after the reset is
+released. Class 0 ready is the completer's register ANDed with it.
 
 4. Registers
 ============
@@ -101,7 +113,11 @@ cycle.
 Every control register is reset: the lock, the owner, the round-robin pointer,
 the class 0 turn, the ejection state, the register contents, the capture and the APB flags.
 While ``rst_ni`` is low, TVALID toward the node and every ready toward the
-node are low, and so is PREADY.
+node are low, and so is PREADY. ``out_of_reset_q`` also holds TVALID, the
+egress readies and the three source readies low in the first cycle out of
+reset, so the port first accepts or offers a beat in the second cycle (block
+datasheet, section 12). The reset net is used only as the asynchronous reset
+of the port's registers.
 
 6. Assertions
 =============
@@ -119,6 +135,18 @@ option.
    a_tx_owner_stable         sw_axi_port  Owner unchanged while locked
    a_tx_req_head_fits        sw_axi_port  A class 0 head offered only into space for
                                           its whole packet
+   a_tx_head_taken           sw_axi_port  A head offered outside a packet is accepted
+                                          in the same cycle, which checks the node's
+                                          rule of space only with TREADY
+   a_tx_no_idle              sw_axi_port  TVALID high outside a packet whenever a source
+                                          may start under its own rule and the turn
+   a_tx_turn                 sw_axi_port  A request head offered while both requesters
+                                          have a packet belongs to the one with the turn
+   a_tx_finalist_held        sw_axi_port  The class 0 finalist stays the same while both
+                                          requesters wait and nothing is offered
+   a_tx_class_choice         sw_axi_port  The head offered is a finalist that fits, the
+                                          completer only when it comes first or the
+                                          request does not fit
    a_tx_rsp_head_room        sw_axi_port  A class 1 head offered only on non-zero space
    a_rd_req_class and two    sw_axi_port  Each source offers its own class
    more
@@ -126,6 +154,10 @@ option.
    a_rx_one_sink             sw_axi_port  A beat reaches at most one sink
    a_rx_class_held           sw_axi_port  TUSER constant over an ejected packet
    a_tx_known                sw_axi_port  Handshake outputs known outside reset
+   a_rx_ready_after_reset    sw_axi_port  Egress readies low in reset and in the
+                                          first cycle out of reset
+   a_tx_ready_after_reset    sw_axi_port  TVALID and source readies low in reset and
+                                          in the first cycle out of reset
    a_irq_level               sw_axi_regs  irq_o equals OR(ERR_STATUS AND IRQ_ENABLE)
    a_pslverr_in_access       sw_axi_regs  PSLVERR only in an access phase
    a_event_sets_status       sw_axi_regs  A report sets a status bit
@@ -154,12 +186,23 @@ The cover points ``c_tx_head_waits``, ``c_rsp_passes_blocked_req``,
 7. Verification
 ===============
 
-The port has no testbench of its own. It is exercised by the mesh tests of
-the AXI5 network interface on ``sw_axi_mesh_tb``, which instantiates one
-``sw_axi_ni`` at every node of ``sw_mesh`` and checks the injection rules
-with assertions on every tile. The register block has a unit testbench
+The port is exercised by the mesh tests of the AXI5 network interface on
+``sw_axi_mesh_tb``, which instantiates one ``sw_axi_ni`` at every node of
+``sw_mesh`` and checks the injection rules with assertions on every tile. Its
+injection choice also has a unit testbench (``make -C dv/unit test
+UNIT=axiport``), whose model of the rule of the block datasheet (section 8.1)
+is written without the RTL's finalist signals. It checks the offered source,
+beat and readies in every cycle of three cases: a throttle release with a
+write and a response waiting and room for the response alone, a write stream
+beside a response held on zero class 1 space followed by a write after a
+response, and 6,000 cycles of random packets, space and throttle stretches.
+Its node gives space only while TREADY is high and holds TREADY high through
+an admitted packet. The register block has a unit testbench
 written from the block datasheet (``make -C dv/unit test UNIT=axiregs``),
 which reaches its two cover points and the saturation of its counters, and
-the mesh tests check it through APB as well. The C header
+the mesh tests check it through APB as well. The proof ``head_waits.sby``
+(``make -C dv/coverage proofs``) shows for the port wired to the node's own
+ingress, with free credits, state word and resets, that a head never waits
+for TREADY. The C header
 ``include/sw_axi_ni_regs.h`` carries the register map of the block datasheet
 (section 9.2).
