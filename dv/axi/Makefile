@@ -91,7 +91,6 @@ REGRESSION := \
 # Runs that fail against the datasheet and stay in as known issues, each with
 # a line in the known issues of the test plan
 KNOWN_ISSUES ?=
-KNOWN_ISSUES += reset_first_cycle_2x2x2_15_default
 
 # Targets on 4x4x4 (make perf)
 PERF_RUNS := \
