@@ -237,6 +237,39 @@ async def test_port_review_cases(dut):
 
 
 @cocotb.test()
+async def test_port_lone_requester(dut):
+    """A requester alone starts without the turn, from reset and after its own packet."""
+    port = await start(dut, "lone requester")
+
+    def heads_of(offers):
+        return [step for step, (offered, locked) in enumerate(offers)
+                if offered is not None and not locked]
+
+    # Writes alone while the turn is at the read requester, as out of reset
+    port.sources[WR].add(6, 9)
+    port.sources[WR].add(3, 9)
+    offers = []
+    for _ in range(11):
+        locked = port.rule.locked
+        offers.append((await port.cycle_with(SLOTS, 0, True), locked))
+    port.check.check(heads_of(offers) == [0, 6], "write heads in steps %s, expected 0 and 6"
+                     % heads_of(offers))
+    port.check.check(all(offered in (WR, None) for offered, _ in offers), "only writes offered")
+
+    # Reads alone, the turn at the write requester after the first
+    port.sources[RD].add(2, 5)
+    port.sources[RD].add(2, 5)
+    offers = []
+    for _ in range(6):
+        locked = port.rule.locked
+        offers.append((await port.cycle_with(SLOTS, 0, True), locked))
+    port.check.check(heads_of(offers) == [0, 2], "read heads in steps %s, expected 0 and 2"
+                     % heads_of(offers))
+    port.check.finish()
+    assert port.check.count == 0
+
+
+@cocotb.test()
 async def test_port_random(dut):
     """Random packets, space and throttle stretches, every cycle against the rule."""
     port = await start(dut, "random")
