@@ -62,10 +62,17 @@ outside a packet and the owner's class inside one. In the first cycle in
 which a head is offered, the owner is stored in ``owner_q`` and ``locked_q``
 is set, and both hold until the beat with ``last`` is accepted. While
 locked, TVALID is the owner's valid, which the source holds high to its last
-beat, and the class 0 finalist is the owner. The ready of a source is TREADY
-while it owns the port. Since the node gives space only with TREADY high, a
-head is always accepted in the cycle of its offer, and the lock from the
-offer only keeps a head stable should a node hold TREADY low.
+beat, and the class 0 finalist is the owner when the owner is a requester.
+
+The ready of a source is TREADY ANDed with TVALID while the source is the
+chosen one. In the head cycle that is the completer when ``pick_cpl`` is high
+and the class 0 finalist otherwise, and while locked it is the owner in
+``owner_q``. The
+head cycle must not use ``owner_q``, which is written only at the end of that
+cycle, because the source would then keep its head and present it again as
+the second beat. Since the node gives space only with TREADY high, a head is
+always accepted in the cycle of its offer, and the lock from the offer only
+keeps a head stable should a node hold TREADY low.
 
 The source arrays have four slots for the two-bit source index, and the fourth
 slot is tied off so that no read of them passes the end.
@@ -192,10 +199,12 @@ The port is exercised by the mesh tests of the AXI5 network interface on
 injection choice also has a unit testbench (``make -C dv/unit test
 UNIT=axiport``), whose model of the rule of the block datasheet (section 8.1)
 is written without the RTL's finalist signals. It checks the offered source,
-beat and readies in every cycle of three cases: a throttle release with a
+beat and readies in every cycle of four cases: a throttle release with a
 write and a response waiting and room for the response alone, a write stream
 beside a response held on zero class 1 space followed by a write after a
-response, and 6,000 cycles of random packets, space and throttle stretches.
+response, writes and then reads each alone from reset with every head in the
+cycle after the previous tail, and 6,000 cycles of random packets, space and
+throttle stretches.
 Its node gives space only while TREADY is high and holds TREADY high through
 an admitted packet. The register block has a unit testbench
 written from the block datasheet (``make -C dv/unit test UNIT=axiregs``),
