@@ -396,26 +396,28 @@ are ``node_tx_space_i[0]`` and ``node_tx_space_i[1]`` of that cycle.
 * The two class 0 sources take turns. After a read request packet the write
   requester has the turn, after a write request packet the read requester,
   and out of reset the read requester. While both have a packet, only the one
-  with the turn may start, even where the other would fit. A write request
-  packet that waits for room is therefore passed by at most one read request
-  packet.
+  with the turn may start, even where the other would fit. A requester that
+  is alone may start whichever holds the turn. A write request packet that
+  waits for room is therefore passed by at most one read request packet.
 
 Each class has one finalist, chosen from registers and the sources' own
-outputs only. The class 0 finalist is the request source that has a packet
-and holds the turn under the rule above. The class 1 finalist is the
-completer when it has a packet. A finalist fits in cycle t when its start
-rule holds on S0 or S1 of cycle t. In cycle t the interface offers (TVALID
-high) the head of the finalist that fits, and when both fit, the one that
-comes first in the round-robin order. That order is read requester, write
-requester, completer, and the source after the one last served comes first.
-When neither finalist fits, nothing is offered.
+outputs only. The class 0 finalist is the requester with the turn while both
+requesters have a packet, and otherwise the requester that has one. The class
+1 finalist is the completer when it has a packet. A finalist fits in cycle t
+when its start rule holds on S0 or S1 of cycle t. In cycle t the interface
+offers (TVALID high) the head of the finalist that fits, and when both fit,
+the one that comes first in the round-robin order. That order is read
+requester, write requester, completer, and the source after the one last
+served comes first. When neither finalist fits, nothing is offered.
 
 Because a class 0 source off its turn may not start, the finalists are
-exactly the sources that can start, and the choice is a round-robin among
-the sources that may start in cycle t. A head is offered in the first cycle
-whose own space admits it, a source that may start is never held back by one
-that may not, and a response never waits for class 0 room. A source that
-stays able to start is picked within two packets of the others.
+exactly the sources that may start in cycle t, and the choice is a
+round-robin among them. Outside a packet the interface is never idle while a
+finalist fits. A head waits for the packet in progress, for its own space and
+for the round-robin order, and a request head also for its turn. A source
+that may start is therefore never held back by one that may not, and a
+response never waits for class 0 room. A source that stays able to start is
+picked within two packets of the others.
 
 The node gives a non-zero space only while its TREADY is high (node interface
 specification, section 6.5), so an offered head is accepted in the cycle in
@@ -428,8 +430,21 @@ interface. A single stream of class 0 packets of L beats starts one packet
 every max(L, 2L - 4) cycles at best, and a class 1 stream moves one beat per
 cycle while credits last. A space held at zero by the throttle (node
 interface specification, section 9) or lowered by an epoch adoption delays a
-head only until the first cycle whose own space admits it. Injection adds no
+head only until the first cycle whose own space admits it, and then by the
+round-robin order where the other finalist fits as well. Injection adds no
 cycle at zero load (section 10).
+
+The read and write throughput targets (AXI5 network interface verification,
+section 5.1) are stated and measured for traffic in one direction, in which
+one manager reads 16-beat bursts from one memory tile two hops away, or writes
+them to it, and no other traffic uses either tile's node port. With the same
+traffic in both directions between two tiles, each node port carries the
+requests of its own manager and the responses to the other tile's manager.
+Sixteen W beats then take 20 request flits (packets of 6, 6, 6 and 2) and 8
+response flits at every port, which caps W at 16/28 (0.571) beats per cycle
+whatever the injection rule. Sixteen R beats take 19 response flits (8, 8 and
+3) and 6 request flits, a cap of 16/25 (0.64) beats per cycle. Both caps are
+below the targets, which therefore hold for one-direction traffic only.
 
 The ingress outputs (TVALID, TDATA, TLAST, TDEST and TUSER) follow the space
 of their own cycle through the two start compares, the choice between the
@@ -437,6 +452,23 @@ finalists and a 2:1 select of their beats. The tile must therefore time the
 path from the node's space through the interface and back into the node's
 ingress within one cycle. The node's constraints drive the space by 1,250 ps
 and take the ingress beat at 1,650 ps, which leaves the interface 400 ps.
+The interface's constraints time this path without an exception, with the
+port delays below.
+
+.. table:: Delays of the injection ports
+
+   ==================================  =========  =============  =============
+   Ports                               Direction  Maximum delay  Minimum delay
+   ==================================  =========  =============  =============
+   ``node_tx_space_i``                 Input      1,250 ps       40 ps
+   TVALID, TDATA, TLAST, TDEST, TUSER  Output     1,375 ps       −40 ps
+   ==================================  =========  =============  =============
+
+The maximum output delay is the period less 100 ps of clock uncertainty and
+the node's 1,650 ps arrival. ``make synth-axi`` gives the path from the space
+to the beat a setup slack of +1.4 ps (``node_tx_space_i[0]`` to
+``node_tx_tdata_o[2]``). Synthesis times setup only, so the hold check of
+the minimum delays is left to the layout (``make pnr-axi``).
 
 8.2 Ejection
 ------------
@@ -731,9 +763,10 @@ interface, so cycle 1 is the cycle that ends with the first rising edge of
 ``clk_i`` after the release. In the reference mesh this is the release at the
 output of the reset synchronizer. Every ready and valid of the node port is
 gated by the register ``out_of_reset_q``, which is reset low and set at the
-end of cycle 1. The egress readies are that register alone, while TVALID
-toward the node also depends on the space of its cycle (section 8.1). The
-node port therefore accepts and offers nothing in cycle 1
+end of cycle 1. ``node_rx_tready_o`` and class 1 ready are that register
+alone. Class 0 ready is the completer's room register ANDed with it (section
+8.2), and TVALID toward the node also depends on the space of its cycle
+(section 8.1). The node port therefore accepts and offers nothing in cycle 1
 (``node_rx_tready_o``, both bits of ``node_rx_class_ready_o`` and
 ``node_tx_tvalid_o`` are low), and it first accepts a beat at the node egress,
 or offers one at the node ingress, in cycle 2. The reset net reaches only the
