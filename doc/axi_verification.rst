@@ -721,6 +721,14 @@ named in the tool folder.
    ``make gls``, random_traffic seed 4,       pass, 117 reads and 75       pass
    netlist interfaces on tiles 0 and 7        writes answered in 797
                                               cycles, 655 s
+   ``make synth-axi``, setup slack            -5.1 ps worst, TNS -19.9     0 ps or
+                                              ps, on four paths from       more
+                                              ``node_rx_tuser_i`` into
+                                              the completer's AR queue
+                                              (known weakness). The
+                                              injection path +1.4 ps.
+                                              83,545 cells, 22,214
+                                              registers, 12 macros
    =========================================  ===========================  ==========
 
 The gate-level figures come from one run of the whole ``make gls`` target,
@@ -844,6 +852,15 @@ The weaknesses below are known.
   covered by write_response_no_data, with the same takeover of the egress.
 * RREADY and BREADY of the manager port are only checked low in the first
   cycle out of reset, because no R or B can be offered then.
+* ``make synth-axi`` misses its setup target by 5.1 ps on four paths from
+  ``node_rx_tuser_i`` through the node port's ejection steering into the
+  completer's AR queue. The injection rule does not take part in these
+  paths. Synthesis times with ideal clocks and wires by fan-out, before any
+  repair, and times no hold. ``make pnr-axi`` has not been run on the
+  finalist rule.
+* The throughput targets are measured in one direction only. Traffic in both
+  directions between two tiles is capped below both targets (interface
+  datasheet, section 8.1) and is not run.
 * The first unit testbenches, written with the RTL, still expect a transfer
   in the first cycle after reset: AR in test_rd_reset, AW with AWREADY high in
   test_wr_reset and a pick on class 0 ready in test_cpl_reset_mid_traffic.
