@@ -141,7 +141,10 @@ the same way from the requirements, the specifications and the change, with
 cases worked through a cycle model. Findings A7 to A12 record that review. The
 rule was then revised: each class has one finalist chosen without the space,
 and only the choice between the two finalists looks at the space of the
-cycle, so the port behaves in every cycle as it did before the change.
+cycle, so the port behaves in every cycle as it did before the change. A
+second review of the revised rule's documentation, with cases worked through
+a cycle model of the datasheet's rule, gave findings A13 to A19. None of them
+showed a fault of the RTL, which already behaved as the corrected text says.
 
 .. table:: Findings of the AXI5 network interface review
 
@@ -186,4 +189,37 @@ cycle, so the port behaves in every cycle as it did before the change.
    A12  A head offered while TREADY is low would  Low       The lock is set on the first offer. The       head_waits proof (make -C
         be withdrawn, the lock being set only               node's rule of space only with TREADY is      dv/coverage proofs),
         on acceptance                                       checked at the port                           a_tx_head_taken assertion
+   A13  A write alone out of reset, with the      Medium    Datasheet text corrected. The finalist is     axi_port unit test (lone
+        turn at the read requester, had no class            the requester with the turn while both have   requester case, which a copy
+        0 finalist by the wording of the                    a packet, and otherwise the one that has a    without the lone term fails);
+        datasheet, which named only the                     packet, as the RTL already chose              datasheet text
+        requester with the turn
+   A14  A write and a response both fit with the  Low       Datasheet text corrected. The port is never   a_tx_no_idle assertion in the
+        pointer at the write, and the response              idle while a finalist fits, and a head waits  unit and mesh tests; axi_port
+        goes after the write, against "offered              for the packet in progress, its own space,    unit test (throttle release,
+        in the first cycle whose own space                  the round-robin order and, for a request,     random space)
+        admits it"                                          the turn
+   A15  One tracker entry free with the           Low       Datasheet text corrected. Class 0 ready is    cplind unit test (tracker
+        out-of-reset register set gives class 0             the completer's room register ANDed with the  full); a_rx_ready_after_reset
+        ready low, while the reset section                  out-of-reset register                         assertion; datasheet text
+        called the egress readies that register
+        alone
+   A16  A ready taken from the stored owner       Low       Unit datasheet text corrected. The ready      axi_port unit test (every
+        would miss the head cycle, so the head              follows the chosen source in the head cycle   source ready checked in every
+        would be presented again as the second              and the owner while locked, as the RTL does.  cycle); mesh scoreboard
+        beat                                                a_tx_no_idle is in the assertion table
+   A17  The timing figures of the change          Low       The datasheet gives the maximum and minimum   make synth-axi; make pnr-axi,
+        disagreed on a path it does not touch,              delays of the space and the injection         not run on this rule
+        and no minimum delay was given for the              outputs and the synthesis slack of the
+        injection outputs                                   injection path (+1.4 ps). The worst path of
+                                                            the interface, -5.1 ps in the ejection into
+                                                            the completer, is a known weakness
+   A18  The unit datasheet called PREADY the      Low       Answered in the merged change. PREADY is a    axiregs unit test
+        reset net, against the reset rule that              flag register reset low, in the RTL and in    (a_pready_first_cycle,
+        the reset net drives no output                      the unit datasheet                            a_pready_after_first)
+   A19  Writes and reads in both directions       Low       None to the rule. The datasheet names the     read_throughput and
+        between two tiles are capped at 16/28               one-direction traffic of both targets and     write_throughput tests on
+        and 16/25 beats per cycle, below the                gives the two-direction caps                  4×4×4 (make -C dv/axi perf);
+        targets, and the traffic of the targets                                                           two directions not run
+        was not stated
    ===  ========================================  ========  ============================================  ==============================
