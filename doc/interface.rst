@@ -187,10 +187,35 @@ slots sustains one flit per cycle.
 While the other VC of its class has more than two flits outstanding, a VC is
 held to the remaining slots. Right after an epoch flip, on a link whose old VC
 still holds eight flits behind a blocked packet, the new VC can have only two
-flits outstanding, which carries 0.4 flits per cycle over the five-cycle loop,
-until the old traffic on that link clears. Injection does not stop. The rule
-is symmetric, so once the new VC has taken the slots, the rest of the old
-traffic on that link is held to the slots left to its VC, at least two, and
+flits outstanding until the old traffic on that link clears. Injection does
+not stop.
+
+With two flits outstanding, each flit waits for the credit of the flit sent
+two places before it. A body flit is switched five cycles after that earlier
+flit, as the credit loop above gives. A head that waits for the credit sees
+it in output selection one cycle later, so it is switched six cycles after
+that flit. A stream of L-flit packets on the new VC therefore sends one
+packet every floor(5L/2) + 1 cycles, L / (floor(5L/2) + 1) flits per cycle.
+For eight-flit packets the flits of a packet leave 1, 4, 1, 4, 1, 4 and 1
+cycles apart and the next head follows the tail after 5 cycles, so any eight
+consecutive flits span exactly 21 cycles (8/21, about 0.381 flits per cycle).
+
+.. table:: New VC past a full old VC, rate by packet length
+
+   ===============  =================  ===============
+   Packet length L  Cycles per packet  Flits per cycle
+   ===============  =================  ===============
+   2                6                  0.333
+   3                8                  0.375
+   4                11                 0.364
+   5                13                 0.385
+   6                16                 0.375
+   7                18                 0.389
+   8                21                 0.381
+   ===============  =================  ===============
+
+The rule is symmetric, so once the new VC has taken the slots, the rest of the
+old traffic on that link is held to the slots left to its VC, at least two, and
 an old set drains more slowly under heavy new traffic than on idle links.
 
 A link whose neighbor is outside the mesh is tied off by the mesh: its flit and
