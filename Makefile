@@ -18,7 +18,7 @@ PARAMS_nonminimal_off := -GNONMINIMAL_EN=0
 include tools/flow.mk
 include syn/asap7.mk
 
-.PHONY: all ci lint elab test perf coverage formal synth synth-axi pnr pnr-axi gls model mutants mutants-ci clean help
+.PHONY: all ci lint elab test test-unit test-axi test-node perf coverage formal synth synth-axi pnr pnr-axi gls model mutants mutants-ci clean help
 
 all: lint test elab
 
@@ -112,11 +112,19 @@ $(BUILD)/elab/axi_ni.ok: FORCE
 # ----------------------------------------------------------------------------
 # Unit testbenches, the node mesh regression and the AXI5 NI regression;
 # TEST=name runs one node mesh test
-test:
 ifeq ($(strip $(TEST)),)
-	$(MAKE) -C dv/unit test
-	$(MAKE) -C dv/axi test
+test: test-unit test-axi test-node
+else
+test: test-node
 endif
+
+test-unit:
+	$(MAKE) -C dv/unit test
+
+test-axi:
+	$(MAKE) -C dv/axi test
+
+test-node:
 	$(MAKE) -C dv test
 
 # Performance runs on 4x4x4, outside CI
@@ -181,21 +189,44 @@ model:
 # Mutants
 # ----------------------------------------------------------------------------
 mutants:
-	python3 dv/mutants/mutants.py run --jobs $(or $(JOBS),4)
+	+python3 dv/mutants/mutants.py run --jobs $(or $(JOBS),4)
 
+# Under make -j the script takes its job slots from make, and JOBS caps them
 mutants-ci:
-	python3 dv/mutants/mutants.py run --ci --jobs $(or $(JOBS),8)
+	+python3 dv/mutants/mutants.py run --ci --jobs $(or $(JOBS),8)
 
 # ----------------------------------------------------------------------------
 # Continuous integration: the README's test command
 # ----------------------------------------------------------------------------
-ci:
-	$(MAKE) lint
-	$(MAKE) elab
-	$(MAKE) formal
-	$(MAKE) mutants-ci
-	$(MAKE) test
-	$(MAKE) coverage
+# Every stage is one target of this make, so under -j all stages share its
+# job slots and a short stage runs beside the tail of a long one. A stage that
+# fails does not stop the others. Each stage's output goes to its log in
+# build/ci, and the closing table gives every stage's result, wall time and
+# processor time, and fails if any stage failed. Stages are listed longest
+# first, because make starts them in this order.
+CI_DIR    := $(BUILD)/ci
+CI_STAGES := coverage test-node test-axi test-unit mutants-ci formal lint elab
+CI_JOBS   := $(addprefix ci-,$(CI_STAGES))
+
+.PHONY: $(CI_JOBS)
+
+ci: $(CI_JOBS)
+	@python3 dv/results.py --stages $(CI_DIR) $(CI_STAGES) | tee $(CI_DIR)/stages.txt; \
+	  status=$${PIPESTATUS[0]}; \
+	  python3 dv/results.py --jobs $(BUILD)/unit $(BUILD)/axi/run $(BUILD)/dv/run \
+	    $(BUILD)/coverage > $(CI_DIR)/jobs.txt; \
+	  exit $$status
+
+# Times are recorded as: start, end, then real, user and system seconds of the
+# stage and all its children
+$(CI_JOBS): ci-%:
+	@mkdir -p $(CI_DIR) && rm -f $(CI_DIR)/$*.rc $(CI_DIR)/$*.time
+	+@start=$$(date +%s.%N); TIMEFORMAT='%R %U %S'; \
+	  { time { $(MAKE) --no-print-directory $* > $(CI_DIR)/$*.log 2>&1; \
+	           echo $$? > $(CI_DIR)/$*.rc; }; } 2> $(CI_DIR)/$*.clock; \
+	  echo "$$start $$(date +%s.%N) $$(cat $(CI_DIR)/$*.clock)" > $(CI_DIR)/$*.time; \
+	  if [ "$$(cat $(CI_DIR)/$*.rc)" = 0 ]; then echo "ci: $* passed"; \
+	  else echo "ci: $* FAILED"; fi
 
 clean:
 	rm -rf $(BUILD)

@@ -140,6 +140,97 @@ def summary(run_dirs, pytest_dirs, known):
     print("%d passed, %d failed" % (passed, failed))
     return 1 if failed else 0
 
+# -----------------------------------------------------------------------------
+# Stage and job times
+# -----------------------------------------------------------------------------
+CLOCK = re.compile(r"(\d+)m([\d.]+)s")
+
+
+def job_times(folder):
+    """(wall, cpu) seconds of one run folder, or None without a times file.
+
+    The times file is the shell's times output after the simulator, whose
+    second line holds the user and system time of the waited-for children.
+    """
+    try:
+        with open(os.path.join(folder, "times")) as handle:
+            lines = handle.read().splitlines()
+        with open(os.path.join(folder, "seconds")) as handle:
+            wall = float(handle.read().split()[0])
+    except (OSError, IndexError, ValueError):
+        return None
+    clocks = CLOCK.findall(lines[1]) if len(lines) > 1 else []
+    if len(clocks) != 2:
+        return None
+    cpu = sum(int(minutes) * 60 + float(seconds) for minutes, seconds in clocks)
+    return wall, cpu
+
+
+def stage_times(stage_dir, stages):
+    """Table of the CI stages: result, wall and CPU minutes, summary line.
+
+    Each stage leaves NAME.rc, NAME.time (start, end, real, user, system) and
+    NAME.log. A stage without its rc or time file fails.
+    """
+    failed = []
+    starts, ends, cpu_total = [], [], 0.0
+    print("%-12s %-6s %9s %9s  %s" % ("stage", "result", "wall min", "CPU min", "last line"))
+    for stage in stages:
+        base = os.path.join(stage_dir, stage)
+        try:
+            with open(base + ".rc") as handle:
+                code = int(handle.read().split()[0])
+            with open(base + ".time") as handle:
+                start, end, _real, user, system = (float(x) for x in handle.read().split()[:5])
+        except (OSError, IndexError, ValueError):
+            failed.append(stage)
+            print("%-12s %-6s %9s %9s  %s" % (stage, "FAIL", "-", "-", "no exit code or time record"))
+            continue
+        last = ""
+        try:
+            with open(base + ".log", errors="replace") as handle:
+                lines = [line.rstrip() for line in handle if line.strip()]
+            last = lines[-1][:70] if lines else ""
+        except OSError:
+            pass
+        starts.append(start)
+        ends.append(end)
+        cpu_total += user + system
+        result = "pass" if code == 0 else "FAIL"
+        if code:
+            failed.append(stage)
+        print("%-12s %-6s %9.1f %9.1f  %s" % (stage, result, (end - start) / 60,
+                                              (user + system) / 60, last))
+    if starts:
+        print("%-12s %-6s %9.1f %9.1f" % ("ci", "FAIL" if failed else "pass",
+                                          (max(ends) - min(starts)) / 60, cpu_total / 60))
+    for stage in failed:
+        print("ci: stage %s failed, log %s.log" % (stage, os.path.join(stage_dir, stage)))
+        try:
+            with open(os.path.join(stage_dir, stage + ".log"), errors="replace") as handle:
+                for line in handle.readlines()[-15:]:
+                    print("  " + line.rstrip())
+        except OSError:
+            pass
+    return 1 if failed else 0
+
+
+def list_jobs(roots, limit):
+    """The simulation runs under the roots, longest processor time first."""
+    jobs = []
+    for root in roots:
+        for folder, _dirs, files in os.walk(root):
+            if "times" in files:
+                measured = job_times(folder)
+                if measured:
+                    jobs.append((measured[1], measured[0], os.path.relpath(folder, root), root))
+    jobs.sort(reverse=True)
+    print("%9s %9s  %s" % ("CPU s", "wall s", "run"))
+    for cpu, wall, name, root in jobs[:limit]:
+        print("%9.0f %9.0f  %s" % (cpu, wall, os.path.join(os.path.basename(root.rstrip("/")), name)))
+    print("%d runs, %.0f CPU s in all" % (len(jobs), sum(job[0] for job in jobs)))
+    return 0
+
 
 def main():
     parser = argparse.ArgumentParser()
@@ -147,8 +238,15 @@ def main():
     parser.add_argument("--summary", action="store_true", help="count cases over the folders")
     parser.add_argument("--known", default="", help="runs or run/case names")
     parser.add_argument("--pytest", action="append", default=[], help="folder of a pytest run")
+    parser.add_argument("--stages", metavar="DIR", help="table of the CI stages in DIR")
+    parser.add_argument("--jobs", action="store_true", help="runs under the folders by processor time")
+    parser.add_argument("--limit", type=int, default=25, help="runs listed by --jobs")
     parser.add_argument("paths", nargs="*")
     args = parser.parse_args()
+    if args.stages:
+        return stage_times(args.stages, args.paths)
+    if args.jobs:
+        return list_jobs(args.paths, args.limit)
     if not args.paths and not args.pytest:
         parser.error("no folders given")
     if args.status:
