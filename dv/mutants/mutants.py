@@ -26,6 +26,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -452,6 +453,57 @@ def failure_of(text):
     return "no result", "test failed without a summary line"
 
 
+# ----------------------------------------------------------------------------
+# Job slots
+# ----------------------------------------------------------------------------
+class JobSlots:
+    """Slots of make's jobserver, or a plain count without one.
+
+    The script itself holds one slot of the make that started it, so the first
+    run takes no token. Every other run reads one token from the jobserver and
+    writes it back when done, and the make of that run joins the same pool.
+    """
+
+    def __init__(self):
+        self.lock = threading.Lock()
+        self.free = 1
+        self.reader = self.writer = None
+        for word in os.environ.get("MAKEFLAGS", "").split():
+            if not word.startswith("--jobserver-auth="):
+                continue
+            auth = word.split("=", 1)[1]
+            try:
+                if auth.startswith("fifo:"):
+                    self.reader = self.writer = os.open(auth[5:], os.O_RDWR)
+                else:
+                    read_fd, write_fd = (int(fd) for fd in auth.split(","))
+                    os.fstat(read_fd)
+                    os.fstat(write_fd)
+                    self.reader, self.writer = read_fd, write_fd
+            except (OSError, ValueError):
+                self.reader = self.writer = None
+
+    def take(self):
+        with self.lock:
+            if self.free:
+                self.free -= 1
+                return None
+        if self.reader is None:
+            return None
+        while True:
+            try:
+                return os.read(self.reader, 1)
+            except InterruptedError:
+                continue
+
+    def give(self, token):
+        if token is None:
+            with self.lock:
+                self.free += 1
+        else:
+            os.write(self.writer, token)
+
+
 def run(args):
     rows = read_table()
     if args.ci:
@@ -467,9 +519,17 @@ def run(args):
 
     # Unit testbench runs are the longest, so they start first
     order = sorted(rows, key=lambda row: "dv/unit" not in row["test"])
+    slots = JobSlots()
+
+    def run_in_slot(row):
+        token = slots.take()
+        try:
+            return run_one(row, args.keep)
+        finally:
+            slots.give(token)
+
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = dict(zip((row["id"] for row in order),
-                            pool.map(lambda row: run_one(row, args.keep), order)))
+        outcomes = dict(zip((row["id"] for row in order), pool.map(run_in_slot, order)))
     results = [outcomes[row["id"]] for row in rows]
 
     survived = 0
