@@ -44,8 +44,13 @@ NODE_SOURCES   ?= $(DV_DIR)/tb/sw_node_tb.sv
 # -----------------------------------------------------------------------------
 # One build per mesh and option set, shared by its runs under a lock. The build
 # always allows a random start state; the plusarg of the run selects it.
+# Under make -j the C++ compile takes its slots from make, and Verilator's own
+# step runs on one thread, so that no job uses more cores than it holds.
+# Alone, both use three.
+VL_THREADS     := $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),1,3)
+VL_CXX_JOBS    := $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j 3)
 VERILATOR_ARGS := --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
-  -Wno-style -Wno-MULTIDRIVEN -j 3 $(if $(filter 1,$(LINE_COVERAGE)),--coverage-line --coverage-user)
+  -Wno-style -Wno-MULTIDRIVEN -j $(VL_THREADS) $(if $(filter 1,$(LINE_COVERAGE)),--coverage-line --coverage-user)
 # The generated C++ of a mesh is large, so it is compiled without optimization
 VL_CXX_OPT     := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 VL_CONFIG       = $(R_MESH)_t$(R_THERMAL)n$(R_NONMIN)
@@ -54,7 +59,7 @@ VL_MAKE         = $(MAKE) -s -f $(COCOTB_MAKEFILES)/Makefile.sim SIM=verilator \
   TOPLEVEL_LANG=verilog COCOTB_TOPLEVEL=$(SIM_TOP) SIM_BUILD=$(VL_BUILD) \
   VERILOG_SOURCES="$$(grep -v '^+incdir' $(SIM_FILELIST) | tr '\n' ' ') $(SIM_SOURCES)" \
   EXTRA_ARGS="+incdir+$(ROOT)/rtl $(addprefix -G,$(SIM_PARAMS)) $(VERILATOR_ARGS)" \
-  BUILD_ARGS="$(VL_CXX_OPT) -j 3" \
+  BUILD_ARGS="$(VL_CXX_OPT) $(VL_CXX_JOBS)" \
   COCOTB_PLUSARGS="$(if $(filter 1,$(SIM_RANDOM_INIT)),+verilator+rand+reset+2 +verilator+seed+$(SIM_SEED))"
 
 sim_run_verilator = mkdir -p $(VL_BUILD) && cd $(RUN_DIR) && \
@@ -152,7 +157,14 @@ else
 test: single
 endif
 
-regression: model $(foreach r,$(REGRESSION),$(BUILD_DIR)/run/$(SIM)/$(call run_name,$(r))/status)
+# Make starts runs in the order of their list, so the 4x4x4 runs and the runs
+# that step the error counters to saturation, the longest, go first
+LONG_TESTS := node_err_long err_saturation reg_simultaneous
+LONG_RUNS   = $(foreach r,$(1),$(if $(filter $(LONG_TESTS),$(word 1,$(call fields,$(r)))),$(r))) \
+  $(foreach r,$(1),$(if $(filter 4x4x4,$(word 2,$(call fields,$(r)))),$(r)))
+LONG_FIRST  = $(call LONG_RUNS,$(1)) $(filter-out $(call LONG_RUNS,$(1)),$(1))
+
+regression: $(foreach r,$(call LONG_FIRST,$(REGRESSION)),$(BUILD_DIR)/run/$(SIM)/$(call run_name,$(r))/status) model
 	@$(PYTHON) $(DV_DIR)/results.py --summary --known "$(KNOWN_ISSUES)" \
 	  --pytest $(BUILD_DIR)/model $(foreach r,$(REGRESSION),$(BUILD_DIR)/run/$(SIM)/$(call run_name,$(r)))
 
@@ -205,27 +217,64 @@ $(BUILD_DIR)/run/$(SIM)/$(subst $(eval) ,_,$(1))/status: FORCE
 endef
 $(foreach r,$(RUNS),$(eval $(call run_rule,$(call fields,$(r)))))
 
+# One Verilator build per configuration is made before its runs start, so that
+# no run holds a job slot while it waits for the build. A failed build lets
+# its runs go on, and each run fails on its own build log.
+vl_config = $(if $(filter $(word 1,$(1)),$(NODE_TESTS)),node_)$(word 2,$(1))_t$(word 4,$(1))n$(word 5,$(1))
+
+define build_rule
+$(BUILD_DIR)/run/verilator/$(subst $(eval) ,_,$(1))/status: $(BUILD_DIR)/verilator/$(call vl_config,$(1)).built
+endef
+
+define config_rule
+$(BUILD_DIR)/verilator/$(call vl_config,$(1)).built:
+	@$$(MAKE) --no-print-directory sim-build RUN=build_$(call vl_config,$(1)) \
+	  R_TEST=$(word 1,$(1)) R_MESH=$(word 2,$(1)) R_SEED=$(word 3,$(1)) \
+	  R_THERMAL=$(word 4,$(1)) R_NONMIN=$(word 5,$(1)) R_RANDOM=$(word 6,$(1))
+endef
+
+ifeq ($(SIM),verilator)
+VL_CONFIGS := $(sort $(foreach r,$(RUNS),$(call vl_config,$(call fields,$(r)))))
+$(foreach r,$(RUNS),$(eval $(call build_rule,$(call fields,$(r)))))
+$(foreach c,$(VL_CONFIGS),$(eval $(call config_rule,$(call fields,$(firstword \
+  $(foreach r,$(RUNS),$(if $(filter $(c),$(call vl_config,$(call fields,$(r)))),$(r))))))))
+endif
+
 mesh_dim = $(word $(2),$(subst x, ,$(1)))
 
-.PHONY: sim-run
+.PHONY: sim-run sim-build
 sim-run: RUN_DIR = $(BUILD_DIR)/run/$(SIM)/$(RUN)
-sim-run: SIM_FILELIST = $(RUN_DIR)/files.f
-sim-run: NODE_RUN = $(filter $(R_TEST),$(NODE_TESTS))
-sim-run: SIM_TOP = $(if $(NODE_RUN),$(NODE_TOP),sw_mesh_tb)
-sim-run: SIM_SOURCES = $(if $(NODE_RUN),$(NODE_SOURCES),$(TB_SOURCES))
-sim-run: RUN_FILELIST = $(if $(NODE_RUN),$(NODE_FILELIST),$(RTL_FILELIST))
-sim-run: RUN_MODULES = $(if $(NODE_RUN),$(NODE_MODULES),$(COCOTB_MODULES))
-sim-run: VL_CONFIG = $(if $(NODE_RUN),node_)$(R_MESH)_t$(R_THERMAL)n$(R_NONMIN)
-sim-run: SIM_SEED = $(R_SEED)
-sim-run: SIM_RANDOM_INIT = $(R_RANDOM)
-sim-run: SIM_PARAMS = MX=$(call mesh_dim,$(R_MESH),1) MY=$(call mesh_dim,$(R_MESH),2) \
+sim-build: RUN_DIR = $(BUILD_DIR)/verilator/$(RUN)
+sim-run sim-build: SIM_FILELIST = $(RUN_DIR)/files.f
+sim-run sim-build: NODE_RUN = $(filter $(R_TEST),$(NODE_TESTS))
+sim-run sim-build: SIM_TOP = $(if $(NODE_RUN),$(NODE_TOP),sw_mesh_tb)
+sim-run sim-build: SIM_SOURCES = $(if $(NODE_RUN),$(NODE_SOURCES),$(TB_SOURCES))
+sim-run sim-build: RUN_FILELIST = $(if $(NODE_RUN),$(NODE_FILELIST),$(RTL_FILELIST))
+sim-run sim-build: RUN_MODULES = $(if $(NODE_RUN),$(NODE_MODULES),$(COCOTB_MODULES))
+sim-run sim-build: VL_CONFIG = $(if $(NODE_RUN),node_)$(R_MESH)_t$(R_THERMAL)n$(R_NONMIN)
+sim-run sim-build: SIM_SEED = $(R_SEED)
+sim-run sim-build: SIM_RANDOM_INIT = $(R_RANDOM)
+sim-run sim-build: SIM_PARAMS = MX=$(call mesh_dim,$(R_MESH),1) MY=$(call mesh_dim,$(R_MESH),2) \
   MZ=$(call mesh_dim,$(R_MESH),3) THERMAL_EN=$(R_THERMAL) NONMINIMAL_EN=$(R_NONMIN)
+
+sim-build:
+	@rm -rf $(RUN_DIR) && mkdir -p $(RUN_DIR) $(VL_BUILD)
+	@sed -e 's|^+incdir+rtl|+incdir+$(ROOT)/rtl|' -e 's|^rtl/|$(ROOT)/rtl/|' \
+	  $(RUN_FILELIST) > $(SIM_FILELIST)
+	@echo "build $(VL_CONFIG) on verilator"
+	@start=$$(date +%s); cd $(RUN_DIR) && \
+	  { flock $(VL_BUILD).lock $(VL_MAKE) $(VL_BUILD)/Vtop > build.log 2>&1 \
+	    || echo "build $(VL_CONFIG) failed, see $(RUN_DIR)/build.log"; }; \
+	  echo $$(( $$(date +%s) - start )) > seconds; times > times
+	@touch $(VL_BUILD).built
+
 sim-run:
 	@rm -rf $(RUN_DIR) && mkdir -p $(RUN_DIR)
 	@sed -e 's|^+incdir+rtl|+incdir+$(ROOT)/rtl|' -e 's|^rtl/|$(ROOT)/rtl/|' \
 	  $(RUN_FILELIST) > $(SIM_FILELIST)
 	@echo "run $(RUN) on $(SIM)"
-	@export COCOTB_TEST_MODULES=$(RUN_MODULES) \
+	@start=$$(date +%s); \
+	export COCOTB_TEST_MODULES=$(RUN_MODULES) \
 	  COCOTB_TEST_FILTER='[.]$(R_TEST)$$' \
 	  COCOTB_TOPLEVEL=$(SIM_TOP) \
 	  COCOTB_RESULTS_FILE=$(RUN_DIR)/results.xml \
@@ -235,5 +284,6 @@ sim-run:
 	  PYTHONPATH=$(DV_DIR)/tests:$(DV_DIR)/model:$$PYTHONPATH \
 	  SW_MESH=$(R_MESH) SW_SEED=$(R_SEED) SW_THERMAL_EN=$(R_THERMAL) \
 	  SW_NONMINIMAL_EN=$(R_NONMIN) SW_RANDOM_INIT=$(R_RANDOM); \
-	$(sim_run_$(SIM))
+	$(sim_run_$(SIM)); \
+	echo $$(( $$(date +%s) - start )) > $(RUN_DIR)/seconds; times > $(RUN_DIR)/times
 	@$(PYTHON) $(DV_DIR)/results.py --status $(RUN_DIR)

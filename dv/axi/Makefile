@@ -17,6 +17,7 @@ MESH  ?= 2x2x2
 SEED  ?= 1
 POOLS ?= default
 SIM   ?=
+LINE_COVERAGE ?= 0
 
 include $(ROOT)/tools/sim.mk
 
@@ -29,14 +30,20 @@ endif
 # -----------------------------------------------------------------------------
 # One build per mesh and pool configuration, shared by its runs under a lock
 COCOTB_MAKEFILES = $(shell cocotb-config --makefiles)
-VERILATOR_ARGS := --assert -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN -j 3
+
+# Under make -j the C++ compile takes its slots from make, and Verilator's own
+# step runs on one thread. Alone, both use three.
+VL_THREADS     := $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),1,3)
+VL_CXX_JOBS    := $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j 3)
+VERILATOR_ARGS := --assert -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN -j $(VL_THREADS) \
+  $(if $(filter 1,$(LINE_COVERAGE)),--coverage-line --coverage-user)
 VL_CXX_OPT     := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 VL_BUILD        = $(BUILD_DIR)/verilator/$(R_MESH)_$(R_POOLS)
 VL_MAKE         = $(MAKE) -s -f $(COCOTB_MAKEFILES)/Makefile.sim SIM=verilator \
   TOPLEVEL_LANG=verilog COCOTB_TOPLEVEL=$(SIM_TOP) SIM_BUILD=$(VL_BUILD) \
   VERILOG_SOURCES="$$(grep -v '^+incdir' $(SIM_FILELIST) | tr '\n' ' ')" \
   EXTRA_ARGS="+incdir+$(ROOT)/rtl $(addprefix -G,$(SIM_PARAMS)) $(VERILATOR_ARGS)" \
-  BUILD_ARGS="$(VL_CXX_OPT) -j 3"
+  BUILD_ARGS="$(VL_CXX_OPT) $(VL_CXX_JOBS)"
 
 sim_run_verilator = mkdir -p $(VL_BUILD) && cd $(RUN_DIR) && \
   flock $(VL_BUILD).lock $(VL_MAKE) $(VL_BUILD)/Vtop > build.log 2>&1 && \
@@ -146,6 +153,28 @@ $(RUN_ROOT)/$(subst $(eval) ,_,$(1))/status: FORCE
 endef
 $(foreach r,$(RUNS),$(eval $(call run_rule,$(call fields,$(r)))))
 
+# One Verilator build per configuration is made before its runs start, so that
+# no run holds a job slot while it waits for the build. A failed build lets
+# its runs go on, and each run fails on its own build log.
+vl_config = $(word 2,$(1))_$(word 4,$(1))
+
+define build_rule
+$(RUN_ROOT)/$(subst $(eval) ,_,$(1))/status: $(BUILD_DIR)/verilator/$(call vl_config,$(1)).built
+endef
+
+define config_rule
+$(BUILD_DIR)/verilator/$(call vl_config,$(1)).built:
+	@$$(MAKE) --no-print-directory sim-build RUN=build_$(call vl_config,$(1)) \
+	  R_TEST=$(word 1,$(1)) R_MESH=$(word 2,$(1)) R_SEED=$(word 3,$(1)) R_POOLS=$(word 4,$(1))
+endef
+
+ifeq ($(SIM),verilator)
+VL_CONFIGS := $(sort $(foreach r,$(RUNS),$(call vl_config,$(call fields,$(r)))))
+$(foreach r,$(RUNS),$(eval $(call build_rule,$(call fields,$(r)))))
+$(foreach c,$(VL_CONFIGS),$(eval $(call config_rule,$(call fields,$(firstword \
+  $(foreach r,$(RUNS),$(if $(filter $(c),$(call vl_config,$(call fields,$(r)))),$(r))))))))
+endif
+
 mesh_dim = $(word $(2),$(subst x, ,$(1)))
 
 # Nested file lists are flattened into one list of absolute paths
@@ -160,14 +189,25 @@ while read -r line; do \
 done < $(1) | awk '!seen[$$0]++' > $(2)
 endef
 
-.PHONY: sim-run
+.PHONY: sim-run sim-build
 sim-run: RUN_DIR = $(RUN_ROOT)/$(RUN)
-sim-run: SIM_FILELIST = $(RUN_DIR)/files.f
-sim-run: SIM_SOURCES =
-sim-run: SIM_SEED = $(R_SEED)
-sim-run: SIM_RANDOM_INIT = 0
-sim-run: SIM_PARAMS = MX=$(call mesh_dim,$(R_MESH),1) MY=$(call mesh_dim,$(R_MESH),2) \
+sim-build: RUN_DIR = $(BUILD_DIR)/verilator/$(RUN)
+sim-run sim-build: SIM_FILELIST = $(RUN_DIR)/files.f
+sim-run sim-build: SIM_SOURCES =
+sim-run sim-build: SIM_SEED = $(R_SEED)
+sim-run sim-build: SIM_RANDOM_INIT = 0
+sim-run sim-build: SIM_PARAMS = MX=$(call mesh_dim,$(R_MESH),1) MY=$(call mesh_dim,$(R_MESH),2) \
   MZ=$(call mesh_dim,$(R_MESH),3) $(POOL_PARAMS_$(R_POOLS))
+
+sim-build:
+	@rm -rf $(RUN_DIR) && mkdir -p $(RUN_DIR) $(VL_BUILD)
+	@$(call flatten_filelist,$(TB_FILELIST),$(SIM_FILELIST))
+	@echo "build $(R_MESH)_$(R_POOLS) on verilator"
+	@start=$$(date +%s); cd $(RUN_DIR) && \
+	  { flock $(VL_BUILD).lock $(VL_MAKE) $(VL_BUILD)/Vtop > build.log 2>&1 \
+	    || echo "build $(R_MESH)_$(R_POOLS) failed, see $(RUN_DIR)/build.log"; }; \
+	  echo $$(( $$(date +%s) - start )) > seconds; times > times
+	@touch $(VL_BUILD).built
 sim-run:
 	@rm -rf $(RUN_DIR) && mkdir -p $(RUN_DIR)
 	@$(call flatten_filelist,$(TB_FILELIST),$(SIM_FILELIST))
@@ -184,5 +224,5 @@ sim-run:
 	  AXI_MESH=$(R_MESH) AXI_SEED=$(R_SEED) AXI_POOLS=$(R_POOLS) \
 	  AXI_ROOT=$(ROOT); \
 	$(sim_run_$(SIM)); \
-	echo $$(( $$(date +%s) - start )) > $(RUN_DIR)/seconds
+	echo $$(( $$(date +%s) - start )) > $(RUN_DIR)/seconds; times > $(RUN_DIR)/times
 	@$(PYTHON) $(ROOT)/dv/results.py --status $(RUN_DIR)

@@ -224,7 +224,7 @@ sim-run:
 	  PYTHONPATH=$(UNIT_DIR):$(ROOT)/dv/model:$$PYTHONPATH \
 	  UNIT_PARAMS="$(SIM_PARAMS)" UNIT_SEED=$(SEED); \
 	$(sim_run_$(SIM)); \
-	echo $$(( $$(date +%s) - start )) > $(RUN_DIR)/seconds
+	echo $$(( $$(date +%s) - start )) > $(RUN_DIR)/seconds; times > $(RUN_DIR)/times
 	@$(PYTHON) $(ROOT)/dv/results.py --status $(RUN_DIR)
 
 # -----------------------------------------------------------------------------
@@ -232,7 +232,9 @@ sim-run:
 # -----------------------------------------------------------------------------
 COCOTB_LIB_DIR  = $(shell cocotb-config --lib-dir)
 VERILATOR_MAIN  = $(shell cocotb-config --share)/lib/verilator/verilator.cpp
-VERILATOR_FLAGS = -cc --exe --build -j 2 --vpi --public-flat-rw --assert \
+# Under make -j each build runs on one thread, because it holds one job slot
+VL_THREADS      = $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),1,2)
+VERILATOR_FLAGS = -cc --exe --build -j $(VL_THREADS) --vpi --public-flat-rw --assert \
   --timescale 1ns/1ps --x-assign unique --x-initial unique -Wno-fatal \
   --prefix Vtop -o Vtop -Mdir obj $(if $(filter 1,$(LINE_COVERAGE)),--coverage-line --coverage-user) \
   -LDFLAGS "-Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator"
