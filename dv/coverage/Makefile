@@ -13,6 +13,7 @@ UNIT_BUILD := $(BUILD_DIR)/unit
 AXI_BUILD  := $(BUILD_DIR)/axi
 MERGED     := $(BUILD_DIR)/merged.dat
 ANNOTATED  := $(BUILD_DIR)/annotated
+AXI_MERGED := $(BUILD_DIR)/axi_mesh.dat
 
 .PHONY: all runs report mesh-runs unit-runs axi-runs proofs clean
 
@@ -44,23 +45,12 @@ unit-runs:
 # -----------------------------------------------------------------------------
 # AXI5 NI mesh runs
 # -----------------------------------------------------------------------------
-# The unit testbenches cover the read path, write path, completer and register
-# block, so the mesh adds only what the port and the top need. One run on a
-# 2x1x1 mesh does that, and its build takes a fraction of the time of 2x2x2.
-# Runs are test:mesh:seed:pools, as in the AXI5 NI regression.
-AXI_RUNS := backpressure:2x1x1:6:default
-
-# The AXI5 NI mesh makefile has no coverage switch, so its Verilator arguments
-# are given whole with the coverage options added
-AXI_VERILATOR_ARGS := --assert -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN -j 3 \
-  --coverage-line --coverage-user
-
+# The whole 2x2x2 regression of the AXI5 NI, as the NI's own makefile lists it
 axi-runs:
 	@mkdir -p $(BUILD_DIR)
 	@rm -rf $(AXI_BUILD)/run $(BUILD_DIR)/axi.failed
-	@$(MAKE) --no-print-directory -C $(ROOT)/dv/axi regression SIM=verilator \
-	  REGRESSION="$(AXI_RUNS)" VERILATOR_ARGS="$(AXI_VERILATOR_ARGS)" BUILD_DIR=$(AXI_BUILD) \
-	  || touch $(BUILD_DIR)/axi.failed
+	@$(MAKE) --no-print-directory -C $(ROOT)/dv/axi regression SIM=verilator LINE_COVERAGE=1 \
+	  BUILD_DIR=$(AXI_BUILD) || touch $(BUILD_DIR)/axi.failed
 
 # -----------------------------------------------------------------------------
 # Proofs behind exclusions
@@ -85,17 +75,28 @@ proof-%:
 RUN_ROOTS := $(MESH_BUILD)/run $(UNIT_BUILD) $(AXI_BUILD)/run
 
 report:
-	@rm -rf $(MERGED) $(ANNOTATED) $(BUILD_DIR)/report
+	@rm -rf $(MERGED) $(ANNOTATED) $(BUILD_DIR)/report $(AXI_MERGED) $(BUILD_DIR)/axi_annotated \
+	  $(BUILD_DIR)/report_axi_mesh
 	@find $(RUN_ROOTS) -name status -printf '%h\n' | sort > $(BUILD_DIR)/runs.txt
 	@find $(RUN_ROOTS) -name coverage.dat | sort > $(BUILD_DIR)/inputs.txt
 	verilator_coverage --write $(MERGED) $$(cat $(BUILD_DIR)/inputs.txt)
 	verilator_coverage --annotate $(ANNOTATED) --annotate-all --annotate-min 1 $(MERGED) \
 	  > $(BUILD_DIR)/annotate.log 2>&1
 	verilator_coverage --write-info $(BUILD_DIR)/merged.info $(MERGED)
+	@find $(AXI_BUILD)/run -name status -printf '%h\n' | sort > $(BUILD_DIR)/axi_runs.txt
+	@find $(AXI_BUILD)/run -name coverage.dat | sort > $(BUILD_DIR)/axi_inputs.txt
+	verilator_coverage --write $(AXI_MERGED) $$(cat $(BUILD_DIR)/axi_inputs.txt)
+	verilator_coverage --annotate $(BUILD_DIR)/axi_annotated --annotate-all --annotate-min 1 \
+	  $(AXI_MERGED) > $(BUILD_DIR)/axi_annotate.log 2>&1
 	@status=0; \
 	$(PYTHON) $(COV_DIR)/report.py --data $(MERGED) --rtl $(ROOT)/rtl \
 	  --exclusions $(COV_DIR)/exclusions.txt --tool-log $(BUILD_DIR)/annotate.log \
 	  --out $(BUILD_DIR)/report --runs $$(cat $(BUILD_DIR)/runs.txt) || status=1; \
+	echo "AXI5 NI files on the AXI5 NI mesh regression alone:"; \
+	$(PYTHON) $(COV_DIR)/report.py --data $(AXI_MERGED) --rtl $(ROOT)/rtl --files 'sw_axi_*' \
+	  --covers listed --exclusions $(COV_DIR)/exclusions.txt \
+	  --tool-log $(BUILD_DIR)/axi_annotate.log --out $(BUILD_DIR)/report_axi_mesh \
+	  --runs $$(cat $(BUILD_DIR)/axi_runs.txt) || status=1; \
 	for part in mesh unit axi; do \
 	  if [ -e $(BUILD_DIR)/$$part.failed ]; then \
 	    echo "coverage: FAIL $$part runs failed"; status=1; fi; \

@@ -4,6 +4,7 @@
 # =============================================================================
 
 import argparse
+import fnmatch
 import os
 import re
 import sys
@@ -183,6 +184,9 @@ def main():
     parser.add_argument("--tool-log", required=True, help="output of the annotation step")
     parser.add_argument("--runs", nargs="*", default=[], help="run folders")
     parser.add_argument("--out", required=True, help="report folder")
+    parser.add_argument("--files", default="*.sv", help="RTL files judged, as a shell pattern")
+    parser.add_argument("--covers", choices=("required", "listed"), default="required",
+                        help="whether a missed cover point fails")
     args = parser.parse_args()
 
     problems = []
@@ -211,9 +215,10 @@ def main():
                             % (kind, raw[kind][0], raw[kind][1], *totals[kind]))
 
     # Points of the RTL only
-    rtl_files = sorted(name for name in os.listdir(args.rtl) if name.endswith(".sv"))
+    all_files = sorted(name for name in os.listdir(args.rtl) if name.endswith(".sv"))
+    rtl_files = [name for name in all_files if fnmatch.fnmatch(name, args.files)]
     sources = {}
-    for name in rtl_files:
+    for name in all_files:
         with open(os.path.join(args.rtl, name)) as handle:
             sources[name] = handle.read().split("\n")
     rtl_root = os.path.realpath(args.rtl)
@@ -226,7 +231,13 @@ def main():
         if name not in sources:
             problems.append("points in %s, which is not an RTL source" % point.path)
             continue
-        by_file[name].append(point)
+        if name in rtl_files:
+            by_file[name].append(point)
+
+    # Exclusions of the files judged
+    exclusions = [exclusion for exclusion in exclusions
+                  if exclusion.file_name == "*" or exclusion.file_name not in sources
+                  or exclusion.file_name in rtl_files]
 
     # Exclusions by source text of the point's own line
     for exclusion in exclusions:
@@ -339,7 +350,7 @@ def main():
                   excluded_covers))
     if not covers:
         problems.append("no cover points found")
-    if missed:
+    if missed and args.covers == "required":
         problems.append("%d cover points missed" % missed)
 
     # Exclusions applied
