@@ -167,9 +167,10 @@ the targets on 4x4x4. Each run writes ``results.xml``, ``sim.log``,
 ``status`` and ``seconds`` into ``BUILD_DIR/run/SIM/TEST_MESH_SEED_POOLS``.
 Every 2x2x2 run is kept short, so that the regression fits a CI budget of about
 ten minutes with two simulations at a time. ``SIM=verilator`` selects the open
-simulator through cocotb's makefiles. ``make coverage`` runs one test of this
-regression that way, backpressure at seed 6 on a 2x1x1 mesh, by passing it as
-the REGRESSION list. The tests take the mesh size from ``MESH``. The tests
+simulator through cocotb's makefiles, and ``LINE_COVERAGE=1`` adds Verilator's
+line and assertion coverage. ``make coverage`` runs the whole regression that
+way, one Verilator build for each pool configuration. The tests take the mesh
+size from ``MESH``. The tests
 local_errors and registers address tiles 2 and 3, and zero_load and the
 throughput tests the tile at (1, 1, 0), so they need larger meshes. Of the
 other runs of the regression, long_bursts, random_traffic, reset_traffic and
@@ -560,10 +561,9 @@ The weaknesses below are known.
   no write response carrying a read tag.
 * A response's TDEST is checked only to lie inside the mesh, not against the
   source of its request.
-* Coverage runs one mesh test on a 2x1x1 mesh, which alone reaches the port
-  and the top, and the other files of the interface are measured by their
-  unit testbenches. What the 2x2x2 mesh regression itself reaches in the read
-  path, write path, completer and register block is not measured.
+* Coverage runs the whole 2x2x2 mesh regression under Verilator and reports
+  the interface's files on it alone as well as merged with the unit
+  testbenches (node test plan, coverage section).
 * The throughput targets are measured at one seed and one pair of tiles.
 
 8. Open questions on the datasheet

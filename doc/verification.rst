@@ -308,23 +308,75 @@ flip_corners, throttle, vc_park, source_pause and stream were also run with
 
 CI runs ``.ci/run`` on a clean clone with an empty home folder. It installs
 the system packages and the pinned Python packages and then runs ``make -j8
-ci`` on eight cores. On an otherwise idle machine such a run took 36 minutes
-with the AXI5 network interface. Its coverage report failed on the three
-AXI5 files that no coverage run reaches. They are now listed as not measured
-(section 10), and the report, run again on the same data, passed. The stages
-took the times below.
+ci`` on eight cores.
 
-.. table:: Stages of one CI run, eight cores
+``make ci`` is one make graph. Each stage (coverage, test-node, test-axi,
+test-unit, mutants-ci, formal, lint and elab) is a target ``ci-STAGE``, and
+every run inside a stage is a target of a sub-make that shares the same job
+slots. The planted-fault script takes its slots from make's jobserver, and the
+C++ compile of a Verilator build joins it. Under ``-j`` Verilator's own step
+runs on one thread, so that no job uses more cores than it holds. A stage that
+fails does not stop the others. Each stage writes its output to
+``build/ci/STAGE.log``, and the target ends with a table of every stage's
+result, wall time and processor time (``build/ci/stages.txt``) and fails if
+any stage failed. Every simulation run records its own wall and processor
+seconds (``seconds`` and ``times`` in its folder), and ``build/ci/jobs.txt``
+lists the runs by processor time.
 
-   =================================  =======
-   Stage                              Minutes
-   =================================  =======
-   Packages, lint and elaboration     2
-   Formal proofs                      1
-   Planted faults                     6
-   Regression                         15
-   Coverage                           12
-   =================================  =======
+Stages are listed longest first, because make starts them in that order.
+Within the node regression, node_err_long, err_saturation, reg_simultaneous
+and the 4×4×4 runs start first. Each Verilator configuration is built once,
+as a target of its own, before its runs start, so that no run holds a job
+slot while it waits for the build.
+
+The regression and the coverage runs share tests, seeds and configurations
+on 2×2×2, but no run serves both. The regression runs the simulator of the
+tool folder, with four-state values, and the coverage runs use Verilator,
+with two-state values and a random start for X. A failure under one of them
+alone is a finding, so dropping either set would lose a check. Both sets run
+with assertions on, and a failed coverage run fails the coverage stage. The
+planted-fault runs build their own faulty copy of the RTL, so they cannot
+reuse the unit testbenches' builds. No run was shortened.
+
+With the stages run one after another, a clean-clone ``make -j8 ci`` on eight
+cores took 51 minutes, split as shown below.
+
+.. table:: Stages run in sequence, eight jobs (``make -j8 ci``)
+
+   ==============================  ============
+   Stage                           Wall minutes
+   ==============================  ============
+   Lint and elaboration            1.5
+   Formal proofs                   2
+   Planted faults (53 rows)        7.5
+   Regression                      22.5
+   Coverage                        17
+   ==============================  ============
+
+The stages of the single graph were measured in one ``make -j8 ci`` on a
+shared machine whose load average stayed between 20 and 60, so every job
+received about a tenth of a core and the wall times below are not those of
+an idle machine. The processor minutes are the measure to compare. The
+formal stage failed in that run because the input unit proof reached its
+480 s wall-clock limit, and the node regression, planted faults and coverage
+had not finished when this section was written. A run of ``make -j8 ci`` and
+of ``make -j2 ci`` on an idle machine is still to be made.
+
+.. table:: Stages of the single graph, eight jobs, loaded machine (``make -j8 ci``)
+
+   ==========  ======  ============  =================
+   Stage       Result  Wall minutes  Processor minutes
+   ==========  ======  ============  =================
+   elab        pass    0.3           0.0
+   lint        pass    31.5          5.8
+   formal      fail    30.0          4.3
+   test-axi    pass    36.4          14.1
+   test-unit   pass    39.7          8.2
+   ==========  ======  ============  =================
+
+With two jobs, the wall time of ``make -j2 ci`` is at least half the sum of
+the stages' processor minutes and at least the longest chain of one
+Verilator build and its longest run.
 
 
 4. Tests
@@ -1480,13 +1532,11 @@ not model, so no bound is asserted there.
 
 Line and branch coverage of the RTL is measured with Verilator
 (``make coverage``). The target runs every unit testbench, every 2×2×2 run of
-the node regression with the node testbench runs, and one run of the AXI5 NI
-mesh regression (backpressure at seed 6 on a 2×1×1 mesh, ``AXI_RUNS`` in the
-coverage makefile), all with Verilator's line and assertion coverage. The
-2×2×2 node runs cover the three shipped builds: the default, THERMAL_EN = 0
-and NONMINIMAL_EN = 0. The AXI5 NI read path, write path, completer and
-register block are measured by their unit testbenches, and its port and top
-by the mesh run, which alone reaches them. The coverage files of all runs are
+the node regression with the node testbench runs, and the whole 2×2×2 mesh
+regression of the AXI5 NI (``REGRESSION`` in its makefile, with the default
+and the smallest pools), all with Verilator's line and assertion coverage.
+The 2×2×2 node runs cover the three shipped builds: the default, THERMAL_EN =
+0 and NONMINIMAL_EN = 0. The coverage files of all runs are
 merged, an annotated copy of every source is written to
 ``$(BUILD)/coverage/annotated``, and ``dv/coverage/report.py`` reads the
 merged file and prints the per-file figures and the cover points. The
@@ -1499,11 +1549,16 @@ uncovered lines and branches of every file are written to
    make -C dv/coverage report BUILD=build
 
 The second command merges the coverage files already present and runs
-nothing, so one set of runs can be repeated alone. The AXI5 NI mesh makefile
-has no coverage switch. The coverage makefile therefore passes it the whole
-Verilator argument list with the coverage options added
-(``AXI_VERILATOR_ARGS``), and a change of the arguments in that makefile must
-be repeated there.
+nothing, so one set of runs can be repeated alone. Both mesh makefiles take
+``LINE_COVERAGE=1``, which adds the coverage options to their own Verilator
+arguments.
+
+The report is written twice. The full report judges every RTL file on the
+merged data of all runs. The second judges the AXI5 NI files (``sw_axi_*``)
+on the AXI5 NI mesh regression alone, in
+``$(BUILD)/coverage/report_axi_mesh``, with the same limits and exclusions.
+It lists the cover points of those files without requiring them, because the
+full report requires every cover point.
 
 The target fails when a run fails or leaves no coverage file, when the merged
 file holds a line that the script cannot read or totals that differ from those
