@@ -1606,7 +1606,10 @@ port connections, which carry no coverage points.
 ------------
 
 The figures below come from ``make coverage`` in the CI run of a clean clone
-(README, measured results), which passed: 1,213 of 1,213 lines, 840 of 841
+(README, measured results), made while the coverage runs held one AXI5 NI
+mesh run on 2×1×1 instead of the whole 2×2×2 regression. The coverage of the
+whole regression, and the report of the AXI5 NI files on it alone, have not
+been measured yet. That run passed: 1,213 of 1,213 lines, 840 of 841
 branches and 33 of 33 cover points. Three runs of the node regression are
 left out of the coverage runs by design. err_saturation and node_err_long
 step the error counters through 65,535 errors, and under Verilator
