@@ -358,8 +358,11 @@ shared machine whose load average stayed between 20 and 60, so every job
 received about a tenth of a core and the wall times below are not those of
 an idle machine. The processor minutes are the measure to compare. The
 formal stage failed in that run because the input unit proof reached its
-480 s wall-clock limit, and the node regression, planted faults and coverage
-had not finished when this section was written. A run of ``make -j8 ci`` and
+480 s wall-clock limit, and the node regression and coverage had not
+finished when this section was written. Of the coverage stage, the six
+Verilator builds alone took 57 processor minutes (2×2×2 node mesh, 5 to 9
+each, AXI5 NI mesh with default and smallest pools 14 and 11, node testbench
+1.5). A run of ``make -j8 ci`` and
 of ``make -j2 ci`` on an idle machine is still to be made.
 
 .. table:: Stages of the single graph, eight jobs, loaded machine (``make -j8 ci``)
@@ -372,11 +375,15 @@ of ``make -j2 ci`` on an idle machine is still to be made.
    formal      fail    30.0          4.3
    test-axi    pass    36.4          14.1
    test-unit   pass    39.7          8.2
+   mutants-ci  pass    48.8          38.1
    ==========  ======  ============  =================
 
 With two jobs, the wall time of ``make -j2 ci`` is at least half the sum of
 the stages' processor minutes and at least the longest chain of one
-Verilator build and its longest run.
+Verilator build and its longest run. The stages and builds measured so far
+give 128 processor minutes, so ``make -j2 ci`` takes at least 64 minutes. This
+is a lower bound, not an estimate of the whole run, because the node
+regression and the coverage runs are not included.
 
 
 4. Tests
