@@ -13,10 +13,12 @@ POPPY       ?= poppy
 SIM_DEFAULT := poppy
 POPPY_VPI   := $(shell cocotb-config --lib-name-path vpi icarus)
 POPPY_CACHE ?= $(BUILD_DIR)/poppy_cache
+# Simulation threads of one run; runs are parallel under make -j
+POPPY_THREADS ?= 2
 
 poppy_random = $(if $(filter 1,$(SIM_RANDOM_INIT)),--two-state=random:$(SIM_SEED) --two-state-module sw_mesh)
 
 sim_run_poppy = cd $(RUN_DIR) && $(POPPY) sim -f $(SIM_FILELIST) $(SIM_SOURCES) \
   --top $(SIM_TOP) $(addprefix -G ,$(SIM_PARAMS)) --timescale 1ns/1ps \
-  --seed $(SIM_SEED) --cache $(POPPY_CACHE) $(poppy_random) -vpi $(POPPY_VPI) \
+  --seed $(SIM_SEED) --threads $(POPPY_THREADS) --cache $(POPPY_CACHE) $(poppy_random) -vpi $(POPPY_VPI) \
   > sim.log 2>&1; echo $$? > sim.rc
