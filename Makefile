@@ -226,7 +226,7 @@ $(CI_JOBS): ci-%:
 	           echo $$? > $(CI_DIR)/$*.rc; }; } 2> $(CI_DIR)/$*.clock; \
 	  echo "$$start $$(date +%s.%N) $$(cat $(CI_DIR)/$*.clock)" > $(CI_DIR)/$*.time; \
 	  if [ "$$(cat $(CI_DIR)/$*.rc)" = 0 ]; then echo "ci: $* passed"; \
-	  else echo "ci: $* FAILED"; fi
+	  else echo "ci: $* FAILED, end of its log:"; tail -60 $(CI_DIR)/$*.log; fi
 
 clean:
 	rm -rf $(BUILD)
