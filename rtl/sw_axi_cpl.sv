@@ -155,13 +155,24 @@ module sw_axi_cpl
   logic                                data_valid;
   logic                                tail;
   logic            [STAGE_COUNT_W-1:0] stage_free_q;
-  logic            [STAGE_COUNT_W-1:0] stage_need;
 
+  // Staging room for each header length
+  localparam int unsigned LEN_VALUES = 2 ** PART_LEN_W;
+
+  logic [LEN_VALUES-1:0] stage_room;
+
+  always_comb begin
+    for (int l = 0; l < LEN_VALUES; l++) begin
+      stage_room[l] = (stage_free_q >= STAGE_COUNT_W'(l + 1));
+    end
+  end
+
+  // The header comes late from the node, so its length only selects among
+  // compares made on registers.
   assign head_hdr   = sw_axi_req_hdr_t'(req_beat_i.data);
   assign head       = req_valid_i && !in_packet_q;
   assign head_write = (head_hdr.kind == KIND_WR_REQ);
-  assign stage_need = head_write ? STAGE_COUNT_W'(head_hdr.len) + 1'b1 : '0;
-  assign head_take  = head && alloc_ok && (stage_free_q >= stage_need);
+  assign head_take  = head && alloc_ok && (!head_write || stage_room[head_hdr.len]);
   assign body       = req_valid_i && in_packet_q && !drop_q;
   assign data_valid = body && cur_write_q && (data_beat_q <= PKT_LEN_W'(cur_len_q));
   assign tail       = body && req_beat_i.last;
@@ -226,6 +237,9 @@ module sw_axi_cpl
   localparam int unsigned SPARE_W = ((STAGE_COUNT_W > USED_W) ? STAGE_COUNT_W : USED_W) + 2;
 
   logic        [STAGE_COUNT_W-1:0] stage_free_d;
+  logic        [STAGE_COUNT_W-1:0] stage_kept;
+  logic        [STAGE_COUNT_W-1:0] stage_left       [LEN_VALUES];
+  logic        [   LEN_VALUES-1:0] ready_if_written;
   logic                            w_fire;
   logic                            class0_ready_q;
   logic                            class0_ready_d;
@@ -235,15 +249,35 @@ module sw_axi_cpl
   logic                            ready_if_taken;
 
   assign w_fire = m_axi_wvalid_o && m_axi_wready_i;
-  assign stage_free_d = stage_free_q - (head_take ? stage_need : '0) + STAGE_COUNT_W'(w_fire);
+  assign stage_kept = stage_free_q + STAGE_COUNT_W'(w_fire);
 
   assign entries_spare = SPARE_W'(CPL_ENTRIES - READY_PACKETS) - SPARE_W'(used_count_q) +
       SPARE_W'(free_valid);
   assign stage_spare = SPARE_W'(stage_free_q) + SPARE_W'(w_fire) -
       SPARE_W'(READY_PACKETS * WR_PART_BEATS);
   assign ready_if_kept = (entries_spare >= 0) && (stage_spare >= 0);
-  assign ready_if_taken = (entries_spare >= 1) && (stage_spare >= $signed(SPARE_W'(stage_need)));
-  assign class0_ready_d = head_take ? ready_if_taken : ready_if_kept;
+  assign ready_if_taken = (entries_spare >= 1) && (stage_spare >= 0);
+
+  // Room and ready after a write head, for each length
+  always_comb begin
+    for (int l = 0; l < LEN_VALUES; l++) begin
+      stage_left[l]       = stage_kept - STAGE_COUNT_W'(l + 1);
+      ready_if_written[l] = (entries_spare >= 1) && (stage_spare >= $signed(SPARE_W'(l + 1)));
+    end
+  end
+
+  always_comb begin
+    if (head_take && head_write) begin
+      stage_free_d   = stage_left[head_hdr.len];
+      class0_ready_d = ready_if_written[head_hdr.len];
+    end else if (head_take) begin
+      stage_free_d   = stage_kept;
+      class0_ready_d = ready_if_taken;
+    end else begin
+      stage_free_d   = stage_kept;
+      class0_ready_d = ready_if_kept;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -84,14 +84,43 @@ module sw_axi_cpl_issue
     head_hdr_i.trace
   };
 
+  // --------------------------------------------------------------------------
+  // Head capture
+  // --------------------------------------------------------------------------
+  // The queues write their open slots in the cycle after the head, from a
+  // copy of its fields, to keep the late node beat off the wide write
+  // enables. The tail commits in that cycle at the earliest, so a slot is
+  // always complete when it joins its queue.
+  localparam int unsigned WQ_W = PART_LEN_W + WR_PART_BEATS + WR_PART_BEATS * AXI_STRB_W;
+
+  logic [AX_W-1:0] ax_fields_q;
+  logic [WQ_W-1:0] w_fields_q;
+  logic            ar_write_q;
+  logic            aw_write_q;
+
+  always_ff @(posedge clk_i) begin
+    ax_fields_q <= ax_fields;
+    w_fields_q  <= {head_hdr_i.len, head_hdr_i.wtrace, head_hdr_i.strb};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_write_q <= 1'b0;
+      aw_write_q <= 1'b0;
+    end else begin
+      ar_write_q <= head_valid_i && !head_write_i;
+      aw_write_q <= head_valid_i && head_write_i;
+    end
+  end
+
   sw_axi_cpl_queue #(
       .WIDTH(AX_W),
       .DEPTH(CPL_ENTRIES)
   ) u_ar_queue (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .wr_en_i  (head_valid_i && !head_write_i),
-      .wr_data_i(ax_fields),
+      .wr_en_i  (ar_write_q),
+      .wr_data_i(ax_fields_q),
       .commit_i (tail_valid_i && !tail_write_i),
       .pop_i    (m_axi_arvalid_o && m_axi_arready_i),
       .valid_o  (m_axi_arvalid_o),
@@ -104,8 +133,8 @@ module sw_axi_cpl_issue
   ) u_aw_queue (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .wr_en_i  (head_valid_i && head_write_i),
-      .wr_data_i(ax_fields),
+      .wr_en_i  (aw_write_q),
+      .wr_data_i(ax_fields_q),
       .commit_i (tail_valid_i && tail_write_i),
       .pop_i    (m_axi_awvalid_o && m_axi_awready_i),
       .valid_o  (m_axi_awvalid_o),
@@ -148,8 +177,6 @@ module sw_axi_cpl_issue
   // --------------------------------------------------------------------------
   // Write strobe queue
   // --------------------------------------------------------------------------
-  localparam int unsigned WQ_W = PART_LEN_W + WR_PART_BEATS + WR_PART_BEATS * AXI_STRB_W;
-
   logic [                    WQ_W-1:0] wq_data;
   logic [              PART_LEN_W-1:0] w_len;
   logic [           WR_PART_BEATS-1:0] w_trace;
@@ -164,8 +191,8 @@ module sw_axi_cpl_issue
   ) u_w_queue (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .wr_en_i  (head_valid_i && head_write_i),
-      .wr_data_i({head_hdr_i.len, head_hdr_i.wtrace, head_hdr_i.strb}),
+      .wr_en_i  (aw_write_q),
+      .wr_data_i(w_fields_q),
       .commit_i (tail_valid_i && tail_write_i),
       .pop_i    (w_fire && w_last),
       .valid_o  (m_axi_wvalid_o),

@@ -87,10 +87,14 @@ Every beat on ``req_valid_i`` is taken. The head beat is decoded as a
 request header. A read request packet is its header and one zero beat, which
 is dropped. A write request packet is its header and len + 1 data beats,
 which go to the write data staging. The address-channel fields of the header
-and the entry are written into the open tail slot of the AR or AW queue at the
-head beat, and the strobes and WTRACE bits into the open slot of the write
-strobe queue. The slots are committed when the tail beat is taken, so the
-request is visible to the manager port only once the whole packet is in. A
+and the entry, and the strobes and WTRACE bits, are copied into registers at
+the head beat. In the next cycle the copies are written into the open tail
+slot of the AR or AW queue and into the open slot of the write strobe queue.
+The head beat arrives late from the node, and the copy keeps it off the wide
+write enables of the queues. The slots are committed when the tail beat is
+taken, which is in the cycle after the head at the earliest, so the slot is
+written no later than its commit and the request is visible to the manager
+port only once the whole packet is in. A
 write packet whose tail comes early still ends on its reserved staging beats,
 so the next packet's data is never shifted.
 
