@@ -220,10 +220,30 @@ module sw_axi_port
   // --------------------------------------------------------------------------
   // Outside an offer the beat is not valid and its value is free.
   assign node_tx_tvalid_o = tx_valid;
-  assign node_tx_tdata_o = use_cpl ? beat[SRC_CPL].data : request_beat.data;
-  assign node_tx_tlast_o = use_cpl ? beat[SRC_CPL].last : request_beat.last;
-  assign node_tx_tdest_o = use_cpl ? beat[SRC_CPL].node : request_beat.node;
-  assign node_tx_tuser_o = use_cpl ? beat[SRC_CPL].msg_class : request_beat.msg_class;
+
+  // Beat select
+  // The space arrives late and the beat is wide, so the class choice is
+  // written once for every slice of the beat and each copy selects its own
+  // slice alone. The copies carry keep, without which synthesis folded them
+  // back into one select behind a deeper buffer tree and left the injection
+  // outputs with almost no slack.
+  localparam int unsigned SLICE_W = 32;
+  localparam int unsigned SLICES = AXI_DATA_W / SLICE_W;
+
+  (* keep *) logic [SLICES:0] slice_use_cpl;
+
+  for (genvar s = 0; s <= SLICES; s++) begin : g_slice_select
+    assign slice_use_cpl[s] = locked_q ? (owner_q == SRC_CPL) : pick_cpl;
+  end
+
+  for (genvar s = 0; s < SLICES; s++) begin : g_slice_data
+    assign node_tx_tdata_o[s*SLICE_W+:SLICE_W] = slice_use_cpl[s] ?
+        beat[SRC_CPL].data[s*SLICE_W+:SLICE_W] : request_beat.data[s*SLICE_W+:SLICE_W];
+  end
+
+  assign node_tx_tlast_o = slice_use_cpl[SLICES] ? beat[SRC_CPL].last : request_beat.last;
+  assign node_tx_tdest_o = slice_use_cpl[SLICES] ? beat[SRC_CPL].node : request_beat.node;
+  assign node_tx_tuser_o = slice_use_cpl[SLICES] ? beat[SRC_CPL].msg_class : request_beat.msg_class;
 
   assign rd_req_ready_o = node_tx_tready_i && tx_valid && (owner == SRC_RD);
   assign wr_req_ready_o = node_tx_tready_i && tx_valid && (owner == SRC_WR);

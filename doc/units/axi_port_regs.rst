@@ -64,6 +64,12 @@ is set, and both hold until the beat with ``last`` is accepted. While
 locked, TVALID is the owner's valid, which the source holds high to its last
 beat, and the class 0 finalist is the owner when the owner is a requester.
 
+The select is written once for each 32-bit slice of TDATA and once more for
+TLAST, TDEST and TUSER, and each copy drives its own outputs alone. The
+copies carry the keep attribute, because synthesis otherwise folds them into
+one select with a deeper buffer tree behind the compare, and the injection
+outputs then keep almost no slack.
+
 The ready of a source is TREADY ANDed with TVALID while the source is the
 chosen one. In the head cycle that is the completer when ``pick_cpl`` is high
 and the class 0 finalist otherwise, and while locked it is the owner in
