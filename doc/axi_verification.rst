@@ -721,14 +721,13 @@ named in the tool folder.
    ``make gls``, random_traffic seed 4,       pass, 117 reads and 75       pass
    netlist interfaces on tiles 0 and 7        writes answered in 797
                                               cycles, 655 s
-   ``make synth-axi``, setup slack            -5.1 ps worst, TNS -19.9     0 ps or
-                                              ps, on four paths from       more
-                                              ``node_rx_tuser_i`` into
-                                              the completer's AR queue
-                                              (known weakness). The
-                                              injection path +1.4 ps.
-                                              83,545 cells, 22,214
-                                              registers, 12 macros
+   ``make synth-axi``, setup slack            +41.9 ps worst, TNS 0, from  0 ps or
+                                              ``node_tx_space_i`` to       more
+                                              ``node_tx_tdata_o``. The
+                                              ten worst endpoints are all
+                                              injection outputs. 84,366
+                                              cells, 22,457 registers,
+                                              12 macros
    =========================================  ===========================  ==========
 
 The gate-level figures come from one run of the whole ``make gls`` target,
@@ -852,12 +851,11 @@ The weaknesses below are known.
   covered by write_response_no_data, with the same takeover of the egress.
 * RREADY and BREADY of the manager port are only checked low in the first
   cycle out of reset, because no R or B can be offered then.
-* ``make synth-axi`` misses its setup target by 5.1 ps on four paths from
-  ``node_rx_tuser_i`` through the node port's ejection steering into the
-  completer's AR queue. The injection rule does not take part in these
-  paths. Synthesis times with ideal clocks and wires by fan-out, before any
-  repair, and times no hold. ``make pnr-axi`` has not been run on the
-  finalist rule.
+* ``make synth-axi`` times with ideal clocks and wires by fan-out, before
+  any repair, and times no hold. Its margin on the injection outputs rests
+  on the keep attribute of the node port's per-slice select, and the same
+  logic without it came out with a few picoseconds. ``make pnr-axi`` has not
+  been run on the finalist rule or on the present completer intake.
 * The throughput targets are measured in one direction only. Traffic in both
   directions between two tiles is capped below both targets (interface
   datasheet, section 8.1) and is not run.
