@@ -155,15 +155,22 @@ module sw_axi_cpl
   logic                                data_valid;
   logic                                tail;
   logic            [STAGE_COUNT_W-1:0] stage_free_q;
+  logic            [STAGE_COUNT_W-1:0] stage_taken_q;
+  logic            [STAGE_COUNT_W-1:0] stage_room_left;
 
   // Staging room for each header length
+  // The staging beats of a write head leave the free count one cycle late,
+  // in stage_taken_q, to keep the late head off the count's adder. Every
+  // use of the count subtracts that pending amount.
   localparam int unsigned LEN_VALUES = 2 ** PART_LEN_W;
 
   logic [LEN_VALUES-1:0] stage_room;
 
+  assign stage_room_left = stage_free_q - stage_taken_q;
+
   always_comb begin
     for (int l = 0; l < LEN_VALUES; l++) begin
-      stage_room[l] = (stage_free_q >= STAGE_COUNT_W'(l + 1));
+      stage_room[l] = (stage_room_left >= STAGE_COUNT_W'(l + 1));
     end
   end
 
@@ -237,8 +244,7 @@ module sw_axi_cpl
   localparam int unsigned SPARE_W = ((STAGE_COUNT_W > USED_W) ? STAGE_COUNT_W : USED_W) + 2;
 
   logic        [STAGE_COUNT_W-1:0] stage_free_d;
-  logic        [STAGE_COUNT_W-1:0] stage_kept;
-  logic        [STAGE_COUNT_W-1:0] stage_left       [LEN_VALUES];
+  logic        [STAGE_COUNT_W-1:0] stage_taken_d;
   logic        [   LEN_VALUES-1:0] ready_if_written;
   logic                            w_fire;
   logic                            class0_ready_q;
@@ -249,32 +255,31 @@ module sw_axi_cpl
   logic                            ready_if_taken;
 
   assign w_fire = m_axi_wvalid_o && m_axi_wready_i;
-  assign stage_kept = stage_free_q + STAGE_COUNT_W'(w_fire);
+  assign stage_free_d = stage_room_left + STAGE_COUNT_W'(w_fire);
 
   assign entries_spare = SPARE_W'(CPL_ENTRIES - READY_PACKETS) - SPARE_W'(used_count_q) +
       SPARE_W'(free_valid);
-  assign stage_spare = SPARE_W'(stage_free_q) + SPARE_W'(w_fire) -
+  assign stage_spare = SPARE_W'(stage_room_left) + SPARE_W'(w_fire) -
       SPARE_W'(READY_PACKETS * WR_PART_BEATS);
   assign ready_if_kept = (entries_spare >= 0) && (stage_spare >= 0);
   assign ready_if_taken = (entries_spare >= 1) && (stage_spare >= 0);
 
-  // Room and ready after a write head, for each length
+  // Ready after a write head, for each length
   always_comb begin
     for (int l = 0; l < LEN_VALUES; l++) begin
-      stage_left[l]       = stage_kept - STAGE_COUNT_W'(l + 1);
       ready_if_written[l] = (entries_spare >= 1) && (stage_spare >= $signed(SPARE_W'(l + 1)));
     end
   end
 
   always_comb begin
     if (head_take && head_write) begin
-      stage_free_d   = stage_left[head_hdr.len];
+      stage_taken_d  = STAGE_COUNT_W'(head_hdr.len) + 1'b1;
       class0_ready_d = ready_if_written[head_hdr.len];
     end else if (head_take) begin
-      stage_free_d   = stage_kept;
+      stage_taken_d  = '0;
       class0_ready_d = ready_if_taken;
     end else begin
-      stage_free_d   = stage_kept;
+      stage_taken_d  = '0;
       class0_ready_d = ready_if_kept;
     end
   end
@@ -282,9 +287,11 @@ module sw_axi_cpl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_free_q   <= STAGE_COUNT_W'(STAGE_BEATS);
+      stage_taken_q  <= '0;
       class0_ready_q <= 1'b0;
     end else begin
       stage_free_q   <= stage_free_d;
+      stage_taken_q  <= stage_taken_d;
       class0_ready_q <= class0_ready_d;
     end
   end
@@ -457,6 +464,7 @@ module sw_axi_cpl
   `SW_ASSERT(a_read_length, tail && !cur_write_q |-> data_beat_q == '0)
   `SW_ASSERT(a_write_length, tail && cur_write_q |-> data_beat_q == PKT_LEN_W'(cur_len_q))
   `SW_ASSERT(a_stage_bound, int'(stage_free_q) <= STAGE_BEATS)
+  `SW_ASSERT(a_stage_taken_bound, stage_taken_q <= stage_free_q)
 
   `SW_ASSERT_KNOWN(a_inputs_known, {req_valid_i, rsp_ready_i, m_axi_arready_i, m_axi_awready_i,
                                     m_axi_wready_i, m_axi_rvalid_i, m_axi_bvalid_i})
