@@ -222,37 +222,57 @@ module sw_axi_port
   assign node_tx_tvalid_o = tx_valid;
 
   // Beat select
-  // The space arrives late and the beat is wide, so the class choice is
-  // written once for every slice of the beat and each copy selects its own
-  // slice alone. The copies carry keep, without which synthesis folded them
-  // back into one select behind a deeper buffer tree and left the injection
-  // outputs with almost no slack.
+  // The space arrives late and the beat is wide, so the start compares and
+  // the class choice are repeated in every slice of the beat, each in a kept
+  // module that drives its own slice alone. Merged into one select, the
+  // choice needed a buffer tree behind the compare, and the slack of the
+  // injection outputs moved by tens of picoseconds between equal codings.
   localparam int unsigned SLICE_W = 32;
   localparam int unsigned SLICES = AXI_DATA_W / SLICE_W;
+  localparam int unsigned TAIL_W = 1 + COORD_W + 1;
 
-  (* keep *) logic [SLICES:0] slice_use_cpl;
-
-  for (genvar s = 0; s <= SLICES; s++) begin : g_slice_select
-    assign slice_use_cpl[s] = locked_q ? (owner_q == SRC_CPL) : pick_cpl;
+  for (genvar s = 0; s < SLICES; s++) begin : g_slice
+    sw_axi_port_select #(
+        .WIDTH(SLICE_W)
+    ) u_select (
+        .request_space_i (node_tx_space_i[CLASS_REQ]),
+        .response_space_i(node_tx_space_i[CLASS_RSP]),
+        .request_valid_i (request_valid),
+        .request_len_i   (request_len),
+        .response_valid_i(cpl_rsp_valid_i),
+        .cpl_first_i     (cpl_first),
+        .locked_i        (locked_q),
+        .owner_cpl_i     (owner_q == SRC_CPL),
+        .request_i       (request_beat.data[s*SLICE_W+:SLICE_W]),
+        .response_i      (beat[SRC_CPL].data[s*SLICE_W+:SLICE_W]),
+        .select_o        (node_tx_tdata_o[s*SLICE_W+:SLICE_W])
+    );
   end
 
-  for (genvar s = 0; s < SLICES; s++) begin : g_slice_data
-    assign node_tx_tdata_o[s*SLICE_W+:SLICE_W] = slice_use_cpl[s] ?
-        beat[SRC_CPL].data[s*SLICE_W+:SLICE_W] : request_beat.data[s*SLICE_W+:SLICE_W];
-  end
+  sw_axi_port_select #(
+      .WIDTH(TAIL_W)
+  ) u_tail_select (
+      .request_space_i (node_tx_space_i[CLASS_REQ]),
+      .response_space_i(node_tx_space_i[CLASS_RSP]),
+      .request_valid_i (request_valid),
+      .request_len_i   (request_len),
+      .response_valid_i(cpl_rsp_valid_i),
+      .cpl_first_i     (cpl_first),
+      .locked_i        (locked_q),
+      .owner_cpl_i     (owner_q == SRC_CPL),
+      .request_i       ({request_beat.last, request_beat.node, request_beat.msg_class}),
+      .response_i      ({beat[SRC_CPL].last, beat[SRC_CPL].node, beat[SRC_CPL].msg_class}),
+      .select_o        ({node_tx_tlast_o, node_tx_tdest_o, node_tx_tuser_o})
+  );
 
-  assign node_tx_tlast_o = slice_use_cpl[SLICES] ? beat[SRC_CPL].last : request_beat.last;
-  assign node_tx_tdest_o = slice_use_cpl[SLICES] ? beat[SRC_CPL].node : request_beat.node;
-  assign node_tx_tuser_o = slice_use_cpl[SLICES] ? beat[SRC_CPL].msg_class : request_beat.msg_class;
-
-  assign rd_req_ready_o = node_tx_tready_i && tx_valid && (owner == SRC_RD);
-  assign wr_req_ready_o = node_tx_tready_i && tx_valid && (owner == SRC_WR);
-  assign cpl_rsp_ready_o = node_tx_tready_i && tx_valid && (owner == SRC_CPL);
+  assign rd_req_ready_o                   = node_tx_tready_i && tx_valid && (owner == SRC_RD);
+  assign wr_req_ready_o                   = node_tx_tready_i && tx_valid && (owner == SRC_WR);
+  assign cpl_rsp_ready_o                  = node_tx_tready_i && tx_valid && (owner == SRC_CPL);
 
   // --------------------------------------------------------------------------
   // Egress readiness
   // --------------------------------------------------------------------------
-  assign node_rx_tready_o = out_of_reset_q;
+  assign node_rx_tready_o                 = out_of_reset_q;
   assign node_rx_class_ready_o[CLASS_REQ] = out_of_reset_q && cpl_class0_ready_i;
   assign node_rx_class_ready_o[CLASS_RSP] = out_of_reset_q;
 

@@ -15,14 +15,15 @@ The units are split into the modules below.
 
 .. table:: Modules
 
-   ===============  ===============================================================
-   Module           Function
-   ===============  ===============================================================
-   sw_axi_ni        Top, parameter checks, connections
-   sw_axi_port      Injection arbiter and packet lock, ejection steering, readies
-   sw_axi_regs      APB decode, status, counters, first error capture, interrupt
-   sw_axi_reg_pkg   Register offsets and field layouts
-   ===============  ===============================================================
+   ==================  ===============================================================
+   Module              Function
+   ==================  ===============================================================
+   sw_axi_ni           Top, parameter checks, connections
+   sw_axi_port         Injection arbiter and packet lock, ejection steering, readies
+   sw_axi_port_select  Start compares, class choice and beat select of one slice
+   sw_axi_regs         APB decode, status, counters, first error capture, interrupt
+   sw_axi_reg_pkg      Register offsets and field layouts
+   ==================  ===============================================================
 
 2. Injection
 ============
@@ -64,11 +65,13 @@ is set, and both hold until the beat with ``last`` is accepted. While
 locked, TVALID is the owner's valid, which the source holds high to its last
 beat, and the class 0 finalist is the owner when the owner is a requester.
 
-The select is written once for each 32-bit slice of TDATA and once more for
-TLAST, TDEST and TUSER, and each copy drives its own outputs alone. The
-copies carry the keep attribute, because synthesis otherwise folds them into
-one select with a deeper buffer tree behind the compare, and the injection
-outputs then keep almost no slack.
+The compares, the class choice and the select are repeated in
+``sw_axi_port_select``, once for each 32-bit slice of TDATA and once more for
+TLAST, TDEST and TUSER, so each copy drives its own outputs alone. The module
+carries the keep_hierarchy attribute, because synthesis otherwise merges the
+copies into one select with a buffer tree behind the compare, and the slack
+of the injection outputs then moves by tens of picoseconds between equal
+codings.
 
 The ready of a source is TREADY ANDed with TVALID while the source is the
 chosen one. In the head cycle that is the completer when ``pick_cpl`` is high

@@ -17,6 +17,7 @@ rtl/sw_axi_cpl_queue.sv
 rtl/sw_axi_cpl_issue.sv
 rtl/sw_axi_cpl_resp.sv
 rtl/sw_axi_cpl.sv
+rtl/sw_axi_port_select.sv
 rtl/sw_axi_port.sv
 rtl/sw_axi_regs.sv
 rtl/sw_axi_ni.sv

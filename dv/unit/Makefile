@@ -168,6 +168,7 @@ run_seed = $(or $(patsubst s%,%,$(filter s2 s3,$(lastword $(subst _, ,$(1))))),$
 AXI_PORT_FILES := \
   rtl/sw_pkg.sv \
   rtl/sw_axi_pkg.sv \
+  rtl/sw_axi_port_select.sv \
   rtl/sw_axi_port.sv
 
 RUNS_axiport := \
