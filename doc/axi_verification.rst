@@ -721,12 +721,12 @@ named in the tool folder.
    ``make gls``, random_traffic seed 4,       pass, 117 reads and 75       pass
    netlist interfaces on tiles 0 and 7        writes answered in 797
                                               cycles, 655 s
-   ``make synth-axi``, setup slack            +41.9 ps worst, TNS 0, from  0 ps or
+   ``make synth-axi``, setup slack            +67.4 ps worst, TNS 0, from  0 ps or
                                               ``node_tx_space_i`` to       more
                                               ``node_tx_tdata_o``. The
                                               ten worst endpoints are all
-                                              injection outputs. 84,366
-                                              cells, 22,457 registers,
+                                              injection outputs. 84,571
+                                              cells, 22,461 registers,
                                               12 macros
    =========================================  ===========================  ==========
 
@@ -853,9 +853,9 @@ The weaknesses below are known.
   cycle out of reset, because no R or B can be offered then.
 * ``make synth-axi`` times with ideal clocks and wires by fan-out, before
   any repair, and times no hold. Its margin on the injection outputs rests
-  on the keep attribute of the node port's per-slice select, and the same
-  logic without it came out with a few picoseconds. ``make pnr-axi`` has not
-  been run on the finalist rule or on the present completer intake.
+  on the kept hierarchy of the node port's per-slice select. ``make pnr-axi``
+  has not been run on the finalist rule or on the present completer intake
+  and injection select.
 * The throughput targets are measured in one direction only. Traffic in both
   directions between two tiles is capped below both targets (interface
   datasheet, section 8.1) and is not run.
