@@ -9,7 +9,10 @@ from sw_model.flow import (
     admission_period,
     free_count,
     source_starts,
+    transient_gaps,
+    transient_period,
     transient_rate,
+    transient_times,
 )
 
 
@@ -39,5 +42,13 @@ def test_eight_beats_every_twelve_cycles():
     assert admission_period(8) == 12
 
 
-def test_transient_rate():
-    assert transient_rate() == pytest.approx(0.4)
+@pytest.mark.parametrize("length", range(2, 9))
+def test_transient_period(length):
+    assert transient_period(length) == 5 * length // 2 + 1
+
+
+def test_transient_eight_flit_stream():
+    times = transient_times(8)
+    assert transient_gaps(8) == [1, 4, 1, 4, 1, 4, 1, 5]
+    assert {times[n + 8] - times[n] for n in range(len(times) - 8)} == {21}
+    assert transient_rate() == pytest.approx(8 / 21)

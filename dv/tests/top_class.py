@@ -10,7 +10,13 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 from class_flow import ClassReady, EgressTile, SpaceCheck, SpaceSource
 from mesh_env import MeshEnv, TestFailure
-from sw_model.flow import VC_SLOTS, admission_period, transient_rate
+from sw_model.flow import (
+    VC_SLOTS,
+    admission_period,
+    transient_gaps,
+    transient_period,
+    transient_rate,
+)
 from sw_model.packets import Tag
 from sw_model.regulation import Regulation
 from sw_model.routing import EAST, MODE_THB
@@ -276,7 +282,7 @@ async def class_ready_sweep(dut):
 # Epoch flip under load: the transient of the new VC
 # -----------------------------------------------------------------------------
 TRANSIENT_WINDOW = 250
-TRANSIENT_TOLERANCE = 0.02
+TRANSIENT_LENGTH = 8
 FLIP_WARMUP = 300
 FLIP_BEFORE = 300
 FLIP_AFTER = 600
@@ -284,27 +290,75 @@ FLIP_BIN = 100
 
 
 class LinkVcCounter:
+    """Cycle and head flag of every flit of one link, by VC."""
+
     def __init__(self, env: MeshEnv, link: int):
         self.env = env
         self.link = link
+        self.cycle = 0
         self.counts = {}
         self.first = {}
+        self.flits = {}
         self._task = cocotb.start_soon(self._run())
 
     async def _run(self):
         dut = self.env.dut
         edge = RisingEdge(dut.clk_i)
         valid_handle = dut.mon_link_valid
+        head_handle = dut.mon_link_head
         vc_handle = dut.mon_link_vc[self.link]
         while True:
             await edge
+            self.cycle += 1
             if int(valid_handle.value) >> self.link & 1:
                 vc = int(vc_handle.value)
+                head = bool(int(head_handle.value) >> self.link & 1)
                 self.counts[vc] = self.counts.get(vc, 0) + 1
                 self.first.setdefault(vc, self.env.cycle)
+                self.flits.setdefault(vc, []).append((self.cycle, head))
 
     def stop(self):
         self._task.cancel()
+
+
+def check_transient(flits, start, end, span_cycles, gaps):
+    """Checks every flit whose cycle lies in [start, end): the flit one packet
+    length later must follow after exactly span_cycles, and the next flit
+    after the gap of its place in the packet. Returns the failures and the
+    gaps seen, by place."""
+    length = len(gaps)
+    failures = []
+    seen = {}
+    place = None
+    for n, (cycle, head) in enumerate(flits):
+        if head:
+            if place is not None and place != length - 1:
+                failures.append("head at cycle %d after %d flits of a packet"
+                                % (cycle, place + 1))
+            place = 0
+        elif place is not None:
+            place += 1
+        if not start <= cycle < end:
+            continue
+        if place is None:
+            failures.append("flit at cycle %d before the first head" % cycle)
+            continue
+        if place >= length:
+            failures.append("flit at cycle %d is flit %d of a packet" % (cycle, place))
+            continue
+        if n + length >= len(flits):
+            failures.append("flit at cycle %d has no flit %d places later" % (cycle, length))
+            continue
+        span = flits[n + length][0] - cycle
+        gap = flits[n + 1][0] - cycle
+        seen.setdefault(place, set()).add(gap)
+        if span != span_cycles:
+            failures.append("flit at cycle %d: flit %d places later after %d cycles, "
+                            "specified %d" % (cycle, length, span, span_cycles))
+        if gap != gaps[place]:
+            failures.append("flit %d of a packet at cycle %d: next flit after %d cycles, "
+                            "specified %d" % (place, cycle, gap, gaps[place]))
+    return failures, seen
 
 
 class AcceptRecorder:
@@ -337,8 +391,9 @@ class AcceptRecorder:
 @cocotb.test()
 async def flip_transient(dut):
     """First a directed worst case on a line of three nodes: the old class 0
-    VC of a link holds eight flits behind a blocked tile at the flip, and the
-    new VC on that link must carry 0.4 flits per cycle. Then a flip under
+    VC of a link holds eight flits behind a blocked tile at the flip, and every
+    eight flits of the new VC on that link must span exactly 21 cycles, with
+    the gaps of the datasheet at each place in the packet. Then a flip under
     saturation: every node keeps a backlog of uniform random packets, the
     accepted rate of the new epoch is measured per node through the
     transient, and the ingress space of every NI is checked all along."""
@@ -388,17 +443,37 @@ async def flip_transient(dut):
         failures.append("no new-epoch flit on A.East within 400 cycles of the flip")
     await ClockCycles(dut.clk_i, 20)
     start_count = counter.counts.get(new_vc, 0)
+    old_count = counter.counts.get(new_vc ^ 2, 0)
     start_accept = env.node_accepted[a]
+    start_cycle = counter.cycle + 1
     await ClockCycles(dut.clk_i, TRANSIENT_WINDOW)
     rate = (counter.counts.get(new_vc, 0) - start_count) / TRANSIENT_WINDOW
     ingress = (env.node_accepted[a] - start_accept) / TRANSIENT_WINDOW
-    expected = transient_rate()
-    lines.append("new VC on A.East with the old VC holding eight: %.3f flits/cycle, "
-                 "specified %.2f; A accepted %.3f beats/cycle" % (rate, expected, ingress))
+    old_moved = counter.counts.get(new_vc ^ 2, 0) - old_count
+
+    # Flits past the window close the spans of its last flits
+    span_cycles = transient_period(TRANSIENT_LENGTH)
+    gaps = transient_gaps(TRANSIENT_LENGTH)
+    await ClockCycles(dut.clk_i, 2 * span_cycles)
+    end_cycle = start_cycle + TRANSIENT_WINDOW
+    flits = counter.flits.get(new_vc, [])
+    measured = sum(1 for cycle, _ in flits if start_cycle <= cycle < end_cycle)
+    problems, seen = check_transient(flits, start_cycle, end_cycle, span_cycles, gaps)
+    lines.append("new VC on A.East with the old VC holding eight: %d flits in %d cycles, "
+                 "%.3f flits/cycle, specified %.3f (%d cycles per %d flits); %d old-VC "
+                 "flits on the link meanwhile; A accepted %.3f beats/cycle"
+                 % (measured, TRANSIENT_WINDOW, rate, transient_rate(TRANSIENT_LENGTH),
+                    span_cycles, TRANSIENT_LENGTH, old_moved, ingress))
     env.log.info(lines[-1])
-    if abs(rate - expected) > TRANSIENT_TOLERANCE:
-        failures.append("new VC carried %.3f flits/cycle past the full old VC, specified %.2f"
-                        % (rate, expected))
+    lines.append("cycles to the next flit by place in the packet: %s, specified %s; "
+                 "%d flits checked, %d failed the span or the gap"
+                 % (" ".join("/".join(str(g) for g in sorted(seen.get(p, ())))
+                             for p in range(len(gaps))),
+                    " ".join(str(g) for g in gaps), measured, len(problems)))
+    env.log.info(lines[-1])
+    if not measured:
+        failures.append("no new-VC flit on A.East in the measurement window")
+    failures.extend("new VC past the full old VC: " + p for p in problems[:4])
     stop["now"] = True
     await streamer
     counter.stop()

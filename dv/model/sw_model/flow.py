@@ -24,9 +24,39 @@ def admission_period(length: int) -> int:
     return max(length, 2 * length - 4)
 
 
-def transient_rate() -> float:
-    """Flits per cycle of a new VC whose old VC of the class holds eight."""
-    return free_count(0, VC_SLOTS) / CREDIT_LOOP
+def transient_times(length: int, packets: int = 12) -> List[int]:
+    """Link cycles of a stream of equal packets on a new VC whose old VC of
+    the class holds eight. With two flits outstanding a flit waits for the
+    credit of the flit two places before it, a credit loop later for a body
+    flit and one cycle more for a head, and never goes in the same cycle as
+    the flit before it."""
+    window = free_count(0, VC_SLOTS)
+    times: List[int] = []
+    for n in range(length * packets):
+        cycle = times[-1] + 1 if times else 0
+        if n >= window:
+            wait = CREDIT_LOOP + (1 if n % length == 0 else 0)
+            cycle = max(cycle, times[n - window] + wait)
+        times.append(cycle)
+    return times
+
+
+def transient_period(length: int) -> int:
+    """Cycles per packet of that stream once it has settled."""
+    times = transient_times(length, 6)
+    return (times[4 * length] - times[2 * length]) // 2
+
+
+def transient_gaps(length: int) -> List[int]:
+    """Cycles from each flit of the fifth packet to the next flit. Packets of
+    an odd length alternate between two such lists."""
+    times = transient_times(length, 6)
+    return [times[n + 1] - times[n] for n in range(4 * length, 5 * length)]
+
+
+def transient_rate(length: int = 8) -> float:
+    """Flits per cycle of that stream."""
+    return length / transient_period(length)
 
 
 def source_starts(length: int, whole_packet: bool, packets: int = 12) -> List[int]:
