@@ -589,14 +589,18 @@ tested as below (``dv/tests/top_class.py``).
                                          exceed the room, and class 1 must be delivered while
                                          class 0 is low
    flip_transient        4×4×4           The old class 0 VC of (0,0,0).East holds eight flits       Review finding N3,
-                                         behind a blocked tile at (2,0,0) at a flip, and the new    sections 3.2 and 6.5
-                                         VC must carry 0.4 ± 0.02 flits per cycle on that link
-                                         over 250 cycles. Then a flip under saturation: the
-                                         accepted rate per node is measured in 100-cycle bins,
-                                         of all beats for 300 cycles before the flip and of
-                                         new-epoch beats for 600 cycles after it, every node
-                                         must accept new-epoch beats, and the space check runs
-                                         on every NI all along
+                                         behind a blocked tile at (2,0,0) at a flip, and one        sections 3.2 and 6.5
+                                         source streams eight-flit packets on the new VC. For
+                                         every new-VC flit on that link in a 250-cycle window,
+                                         the flit eight places later must follow exactly 21
+                                         cycles after it, and the next flit after the gap of
+                                         its place in the packet (1, 4, 1, 4, 1, 4, 1, then 5
+                                         from the tail to the next head). Then a flip under
+                                         saturation: the accepted rate per node is measured in
+                                         100-cycle bins, of all beats for 300 cycles before the
+                                         flip and of new-epoch beats for 600 cycles after it,
+                                         every node must accept new-epoch beats, and the space
+                                         check runs on every NI all along
    drain_tile_hold       2×2×2           A server tile with three request slots answers class 0     Review finding N4,
                                          requests one per 40 cycles with class 1 responses and      sections 6.6 and 9
                                          lowers class 0 ready while fewer than two slots are
@@ -642,7 +646,8 @@ simulator, by the make target given with each.
    Saturation throughput, Tr_B       0.45 flits/node/c   0.460               ``make test TEST=saturation MESH=4x4x4``
    Class 0, 8 beats, space source    12 cycles/packet    12.00               ``make test TEST=space_source``
    Class 1, space source             1 beat/cycle        1.000               ``make test TEST=space_source``
-   New VC past a full old VC         0.4 flits/cycle     0.384               ``make test TEST=flip_transient MESH=4x4x4``
+   New VC past a full old VC         8/21 flits/cycle    8/21                ``make test TEST=flip_transient MESH=4x4x4``
+   New VC, cycles per eight flits    21 cycles           21, 96 of 96        ``make test TEST=flip_transient MESH=4x4x4``
    One VC, one class, per link       1 flit/cycle        1.000               ``make test TEST=stream``
    Two VCs, two classes, per link    1 flit/cycle        1.000               ``make test TEST=stream``
    Drain, idle network, 2×2×2        16 cycles           11                  ``make test TEST=drain_latency``
@@ -687,10 +692,18 @@ while class 0 still shared the link, waited five cycles after its covered
 beat, which the datasheet allows.
 
 In flip_transient the new class 0 VC on (0,0,0).East, behind an old VC that
-held eight flits, carried 0.384 flits per cycle over 250 cycles against the
-datasheet's 0.4, with eight-beat packets from one backlogged source. The test
-accepts 0.4 ± 0.02. The shortfall of about one cycle per packet was not
-investigated further.
+held eight flits, carries eight-beat packets from one backlogged source. The
+test formerly accepted 0.4 ± 0.02 flits per cycle and measured 0.384, about
+one cycle per packet short of two flits per five-cycle credit loop. The
+datasheet (section 3.2) explains the shortfall. A head that waits for its
+credit sees it in output selection one cycle later than a body flit would, so
+every packet takes one cycle more than the loop alone gives and any eight
+flits span 21 cycles. In the 250-cycle window all 96 new-VC flits were
+followed by the flit eight places later after exactly 21 cycles, and the gaps
+to the next flit were 1, 4, 1, 4, 1, 4 and 1 cycles within a packet and 5
+from the tail to the next head, at every place. No old-VC flit crossed the
+link in the window. The window count of 0.384 flits per cycle differs from
+8/21 only because 250 is not a multiple of 21.
 
 5.1 Where saturation bandwidth is lost
 --------------------------------------
@@ -870,6 +883,50 @@ and the ingress rule and space of the NI (interface specification, sections
 to about L + 5 cycles for back-to-back packets of one class. It needs a
 review, the allocator tests and formal harnesses updated for the new tie rule,
 and runs at seeds 1, 11 and 13 before it can be taken.
+
+Three more rules were measured on copies of the class buffer RTL in
+the same way. Rule B lets a head leave the NI only into an empty local VC of
+its class and gives a zero ingress space otherwise. Rule C is rule B with the
+local input ranked below the link inputs among equal ages. Rule B2 holds a
+head at the NI only while more than four flits of its VC are outstanding.
+
+.. table:: Admission rules, accepted flits/node/cycle
+
+   ====  =====  ======  ======  =======
+   Seed  Base   Rule B  Rule C  Rule B2
+   ====  =====  ======  ======  =======
+   1     0.460  0.484
+   11    0.472  0.478   0.511   0.480
+   12    0.432  0.455           0.404
+   13    0.488
+   14    0.483  0.537
+   15    0.421  0.499           0.460
+   ====  =====  ======  ======  =======
+
+Empty cells were not run. The bandwidth-loss monitor (section 1.5) gave the
+figures below at seed 11. Busy is the share of output-cycles that carried a
+flit, and the last column counts the idle output-cycles with demand whose
+downstream class buffer was full.
+
+.. table:: Admission rules, output-cycles at seed 11
+
+   =======  ========  ================  ===============
+   Design   Busy (%)  Idle with demand  Downstream full
+   =======  ========  ================  ===============
+   Base     41.6      95,192            52,752
+   Rule B   42.2      70,507            35,068
+   Rule C   45.2      63,734            26,299
+   Rule B2  42.0      87,517            47,290
+   =======  ========  ================  ===============
+
+Rule B fails the stream test, in which one source carries 0.725 flits per
+cycle (about 8/11) against the target of one. It also changes the rate of a
+space-obeying source to one packet every L + 4 cycles in both classes, and an
+estimate on paper puts the AXI5 reads from one completer near 0.58 beats per
+cycle against the read target of 0.75 (AXI5 Network Interface Verification,
+section 5.1). Rules B and C break the stream target and that read target.
+Rule B2 passes the stream and space_source tests but falls below the base
+design at seed 12. None of the three rules was taken into the product.
 
 The changes below were measured earlier on copies of release 1.0, with five slots per
 VC and before the class buffers, each with only the listed change
