@@ -208,25 +208,64 @@ module sw_axi_cpl
   // --------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      used_q        <= '0;
-      entry_write_q <= '0;
-      entry_len_q   <= '0;
-      entry_tag_q   <= '0;
-      entry_node_q  <= '0;
-      used_count_q  <= '0;
+      used_q       <= '0;
+      used_count_q <= '0;
     end else begin
       for (int e = 0; e < CPL_ENTRIES; e++) begin
         if (head_take && (alloc_entry == CPL_ID_W'(e))) begin
-          used_q[e]        <= 1'b1;
-          entry_write_q[e] <= head_write;
-          entry_len_q[e]   <= head_hdr.len;
-          entry_tag_q[e]   <= head_hdr.tag;
-          entry_node_q[e]  <= req_beat_i.node;
+          used_q[e] <= 1'b1;
         end else if (free_valid && (free_entry == CPL_ID_W'(e))) begin
           used_q[e] <= 1'b0;
         end
       end
       used_count_q <= used_count_q + USED_W'(head_take) - USED_W'(free_valid);
+    end
+  end
+
+  // Entry fields
+  // The fields are written in the cycle after the head from a registered
+  // copy, to keep the late head beat off the enables of every entry. The
+  // queue slots of the same request are written in that cycle too, and
+  // nothing reads an entry before its request has left a queue.
+  logic                       fill_valid_q;
+  logic      [  CPL_ID_W-1:0] fill_entry_q;
+  logic                       fill_write_q;
+  logic      [PART_LEN_W-1:0] fill_len_q;
+  logic      [     TAG_W-1:0] fill_tag_q;
+  sw_coord_t                  fill_node_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_valid_q <= 1'b0;
+      fill_entry_q <= '0;
+    end else begin
+      fill_valid_q <= head_take;
+      fill_entry_q <= alloc_entry;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    fill_write_q <= head_write;
+    fill_len_q   <= head_hdr.len;
+    fill_tag_q   <= head_hdr.tag;
+    fill_node_q  <= req_beat_i.node;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_write_q <= '0;
+      entry_len_q   <= '0;
+      entry_tag_q   <= '0;
+      entry_node_q  <= '0;
+    end else begin
+      for (int e = 0; e < CPL_ENTRIES; e++) begin
+        if (fill_valid_q && (fill_entry_q == CPL_ID_W'(e))) begin
+          entry_write_q[e] <= fill_write_q;
+          entry_len_q[e]   <= fill_len_q;
+          entry_tag_q[e]   <= fill_tag_q;
+          entry_node_q[e]  <= fill_node_q;
+        end
+      end
     end
   end
 
@@ -444,6 +483,7 @@ module sw_axi_cpl
              head_take |-> !used_q[alloc_index] && !issued_q[alloc_index] && !done_q[alloc_index])
   `SW_ASSERT(a_free_done, free_valid |-> used_q[free_index] && done_q[free_index])
   `SW_ASSERT(a_count_matches, int'(used_count_q) == $countones(used_q))
+  `SW_ASSERT(a_fill_in_use, fill_valid_q |-> used_q[fill_entry_q])
   `SW_ASSERT(a_ar_entry, m_axi_arvalid_o |-> request_phase[ar_index] && !entry_write_q[ar_index])
   `SW_ASSERT(a_aw_entry, m_axi_awvalid_o |-> request_phase[aw_index] && entry_write_q[aw_index])
   `SW_ASSERT(a_rready_reset, !rst_ni || $rose(rst_ni) |-> !m_axi_rready_o, clk_i, 1'b1)
