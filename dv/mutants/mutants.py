@@ -75,7 +75,7 @@ UNITS = {
         "rtl/sw_axi_cpl_resp.sv",
     ],
     "axi_order": ["rtl/sw_axi_order_chain.sv"],
-    "axi_port": ["rtl/sw_axi_port.sv", "rtl/sw_axi_regs.sv"],
+    "axi_port": ["rtl/sw_axi_port.sv", "rtl/sw_axi_port_select.sv", "rtl/sw_axi_regs.sv"],
 }
 
 # Units of the AXI5 network interface, elaborated from their own file list
@@ -323,13 +323,15 @@ def locate(lines, row):
     """Index of the row's old text, and how it was found, or None if gone.
 
     Other work moves lines, so a row whose line number no longer holds its old
-    text is looked up by that text. A text found more than once is ambiguous
-    and counts as gone.
+    text is looked up by that text. Runs of spaces compare equal, because the
+    formatter realigns a statement when its neighbours change. A text found
+    more than once is ambiguous and counts as gone.
     """
     index = int(row["line"]) - 1
-    if index < len(lines) and lines[index].strip() == row["old"]:
+    old = " ".join(row["old"].split())
+    if index < len(lines) and " ".join(lines[index].split()) == old:
         return index, "at its line"
-    hits = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+    hits = [number for number, text in enumerate(lines) if " ".join(text.split()) == old]
     if len(hits) == 1:
         return hits[0], f"moved to line {hits[0] + 1}"
     if hits:
