@@ -788,6 +788,42 @@ port's ``c_tx_head_waits`` is excluded, because the node drives non-zero
 ingress space only while TREADY is high, and a proof in the coverage target
 shows that a head of the port never waits.
 
+6.1 Planted faults
+------------------
+
+The interface holds 15 rows of the planted-fault table (Sternway-NoC Node
+Verification Plan, section 7), 8 in control logic and 7 in the datapath.
+They are deliberate test bugs, each applied to a copy of the RTL and run
+against the test named in its row. The rows of each unit are listed below.
+
+.. table:: Planted faults of the interface
+
+   =============  ==========  ==============  ==========================================
+   Unit           Control     Data            Test
+   =============  ==========  ==============  ==========================================
+   axi_read       48, 50      59, 65, 67, 68  ``make -C dv/unit test UNIT=axird``
+   axi_write      53, 63      56, 60          ``make -C dv/unit test UNIT=axiwr``
+   axi_completer  64                          ``make -C dv/unit test UNIT=cpl``
+   axi_port       51, 52, 54  62              Mesh test registers at seed 13 (51, 54,
+                                              62), random_traffic at seed 4 (52)
+   =============  ==========  ==============  ==========================================
+
+Fault 48 sets the reset value of the read return's keep flag, which no packet
+reads before its head writes it. It was proved equivalent to the design and
+is the one interface row outside CI, so 14 rows run in ``make mutants-ci``.
+
+The timing work removed the lines of faults 47, 49, 55, 57 and 61, and those
+rows left the table. Faults 63 to 68 were drawn from the changed files in
+their place. Fault 66 widened a part-select past its vector, did not build
+and left the table as well. Each removal and the draw commands are given in
+the Sternway-NoC Node Verification Plan, section 7.1.
+
+The five new rows that build and the eight older interface rows whose line
+moved were each caught by the test in its row. In a run of all 53 CI rows of
+both blocks with the command of ``make mutants-ci``, the 14 interface rows
+were caught as well. The result of each row and the run time are given in
+the same plan, section 7.3.
+
 7. Known issues
 ===============
 

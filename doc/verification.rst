@@ -1019,9 +1019,9 @@ Line and branch holes and the excluded coverage points are listed in section 10.
 The faults below are deliberate test bugs, used only to show that the tests
 catch real faults. Each is a one-line change of the RTL, applied by
 ``dv/mutants/mutants.py`` to a copy of the repository under
-``build/mutants``, never to the product sources. The table holds 56 faults.
-Forty are in the node, 20 in control logic and 20 in the datapath, and 16
-are in the AXI5 network interface, 8 of each kind.
+``build/mutants``, never to the product sources. The table holds 55 faults.
+Forty are in the node, 20 in control logic and 20 in the datapath, and 15
+are in the AXI5 network interface, 8 in control logic and 7 in the datapath.
 
 The faults are spread over the units as follows.
 
@@ -1041,11 +1041,12 @@ The faults are spread over the units as follows.
    ctrl           Regulation controller                  3        1
    sideband       Sideband, temperature filter           1        1
    regulation     Regulation block                       0        0
-   axi_read       Read path (``sw_axi_rd_*``)            2        3
-   axi_write      Write path (``sw_axi_wr_*``)           2        3
-   axi_completer  Completer (``sw_axi_cpl*``)            0        1
+   axi_read       Read path (``sw_axi_rd_*``)            2        4
+   axi_write      Write path (``sw_axi_wr_*``)           2        2
+   axi_completer  Completer (``sw_axi_cpl*``)            1        0
    axi_order      Order chain                            0        0
-   axi_port       Node port, NI register block           4        1
+   axi_port       Node port, injection select, NI        3        1
+                  register block
    =============  =====================================  =======  ====
 
 The AXI5 NI top and its register-file wrapper belong to no unit, so no fault
@@ -1170,6 +1171,69 @@ block names ``registers``, each with its regression seed. Faults 57 and 58
 widen a part-select past its vector and may not build, in which case they
 leave the table as fault 36 did.
 
+The timing work on the AXI5 NI rewrote the node port, the read path's
+cutter, the write staging and the completer's response beat, and moved the
+injection compares into a select module of their own
+(``sw_axi_port_select.sv``), which joined the node port's unit. Five rows
+lost their line in that change and left the table. They are listed below.
+
+.. table:: Rows whose line is gone after the timing work
+
+   =====  =============  =======  ==========================================================
+   Fault  Unit           Kind     Reason
+   =====  =============  =======  ==========================================================
+   47     axi_write      control  The send beat counter of the write staging is loaded with
+                                  one selected value (zero on a head, the next beat
+                                  otherwise), so the separate increment is gone.
+   49     axi_port       control  The node port no longer sets ``pick_valid`` in a
+                                  procedure. It is the OR of the request and response fit
+                                  flags.
+   55     axi_completer  data     The completer's output beat is loaded with one selected
+                                  value, the header or the read data, so the separate load
+                                  of read data is gone.
+   57     axi_read       data     The cutter's offset is loaded from ``step_offset``, which
+                                  selects the lower wrap boundary, the held offset or
+                                  ``next_offset``.
+   61     axi_read       data     The cutter's address is loaded as offset bits and upper
+                                  bits, so the whole-address load is gone.
+   =====  =============  =======  ==========================================================
+
+Faults 52 and 59 stay. Their statements are unchanged and were only
+realigned by the formatter, so the script now compares the old text with
+runs of spaces collapsed. Every row whose line moved was given its current
+line number. The node files ``sw_ni_ingress.sv`` and ``sw_regs.sv`` changed
+too, but lost no row, so the node keeps its 40 rows and none was drawn for
+it.
+
+A fourth draw restored the interface to 8 control and 7 datapath rows. It
+took its lines only from the interface files whose lines changed or were
+added, two control and three datapath rows, with the command below.
+
+.. code-block:: sh
+
+   python3 dv/mutants/mutants.py draw --seed sternway-axi5-timing --count 5 --control 2 \
+     --units axi_read,axi_write,axi_completer,axi_port \
+     --files rtl/sw_axi_cpl.sv,rtl/sw_axi_cpl_issue.sv,rtl/sw_axi_cpl_resp.sv,rtl/sw_axi_port.sv,rtl/sw_axi_port_select.sv,rtl/sw_axi_rd_req.sv,rtl/sw_axi_regs.sv,rtl/sw_axi_wr_ret.sv,rtl/sw_axi_wr_skid.sv,rtl/sw_axi_wr_stage.sv
+
+Fault 66 widened a part-select of the first error address past its vector,
+did not build and left the table. One datapath row, fault 68, was drawn in
+its place from the same files with the seed ``sternway-axi5-timing-2``
+(``--count 1 --kind data``), and the table was committed before it ran. The
+rows of this draw are listed below.
+
+.. table:: Rows of the fourth draw
+
+   =====  =============  =======  ========================  =============  ================================
+   Fault  Unit           Kind     File and line             Operator       Test
+   =====  =============  =======  ========================  =============  ================================
+   63     axi_write      control  sw_axi_wr_ret.sv 337      drop_invert    Unit axiwr
+   64     axi_completer  control  sw_axi_cpl.sv 201         drop_not       Unit cpl
+   65     axi_read       data     sw_axi_rd_req.sv 253      minus_to_plus  Unit axird
+   66     axi_port       data     sw_axi_regs.sv 119        minus_to_plus  AXI mesh, registers
+   67     axi_read       data     sw_axi_rd_req.sv 350      hold_register  Unit axird
+   68     axi_read       data     sw_axi_rd_req.sv 277      minus_to_plus  Unit axird
+   =====  =============  =======  ========================  =============  ================================
+
 7.2 Running the faults
 ----------------------
 
@@ -1189,9 +1253,10 @@ fault that does not build, and a row whose old text is gone, are reported as
 such. None of these counts as caught, and each fails the target.
 
 Other work moves lines, so a row whose line no longer holds its old text is
-looked up by that text. When the text occurs exactly once in the file, the
-fault is applied there and the run output says "moved to line N". When it
-occurs more than once, or not at all, the row is reported as gone.
+looked up by that text, with runs of spaces compared as one. When the text
+occurs exactly once in the file, the fault is applied there and the run
+output says "moved to line N". When it occurs more than once, or not at all,
+the row is reported as gone.
 
 7.3 Results
 -----------
@@ -1241,11 +1306,44 @@ The faults of the second draw gave the results below.
    42     sw_regs.sv 286        hold_register  apb_registers                  Caught, 61 register mismatches
    =====  ====================  =============  =============================  ===========================================
 
+After the timing work, the rows of the fourth draw and the 23 rows whose
+line had moved were run against the tests in their rows, three at a time
+(``mutants.py run --jobs 3 --ids ...``). The ten tests that these rows name
+were first run on the unmodified RTL and passed: the read path, write path
+and completer unit testbenches, ``registers`` at seed 13 and
+``random_traffic`` at seed 4 of the AXI5 NI mesh, and ni_errors,
+apb_registers, mesh_uniform, flip_corners and last_max at seed 1 on 2×2×2.
+Every moved row was caught by the test in its row. Fault 26 moved as well,
+but it is waived and names no test, so it was not run. The rows of the
+fourth draw gave the results below.
+
+.. table:: Faults of the fourth draw
+
+   =====  ====================  =============  =====================  ===========================================
+   Fault  File and line         Operator       Test                   Result
+   =====  ====================  =============  =====================  ===========================================
+   63     sw_axi_wr_ret.sv 337  drop_invert    Unit axiwr             Caught, 23 failures, the first at the
+                                                                      testbench's bound in simulated time
+   64     sw_axi_cpl.sv 201     drop_not       Unit cpl               Caught by the assertion ``a_no_runt``
+   65     sw_axi_rd_req.sv 253  minus_to_plus  Unit axird             Caught, 13 failures, the first on RDATA
+   66     sw_axi_regs.sv 119    minus_to_plus  AXI mesh, registers    Does not build, left the table
+   67     sw_axi_rd_req.sv 350  hold_register  Unit axird             Caught, 24 failures, the first on an
+                                                                      unknown request node
+   68     sw_axi_rd_req.sv 277  minus_to_plus  Unit axird             Caught, RDATA mismatch in test_rd_cut
+   =====  ====================  =============  =====================  ===========================================
+
+All 53 CI rows were then run together with the command of ``make
+mutants-ci`` at two jobs (``mutants.py run --ci --jobs 2``), and each was
+caught by the test in its row. The run took 14.7 minutes of wall time and
+31.4 processor minutes, the user and system time of the script and every
+run below it, on the shared machine at a load average of 17 to 20.
+
 The table is the CSV file ``dv/mutants/mutants.csv``, with one row per fault:
 its unit, file and line, control or data, the operator, the old and new text,
 the make arguments of the test that catches it, whether CI runs it, and a
-note for a fault that is proved equivalent or waived. The line is the one
-drawn, and a row whose text has since moved is found by its text.
+note for a fault that is proved equivalent or waived. The line is updated
+when other work moves the statement, and a row whose text has moved since
+is still found by its text.
 
 8. Gate-level simulation
 ========================
