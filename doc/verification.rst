@@ -1234,6 +1234,10 @@ rows of this draw are listed below.
    68     axi_read       data     sw_axi_rd_req.sv 277      minus_to_plus  Unit axird
    =====  =============  =======  ========================  =============  ================================
 
+The script restricts a draw by file, not by line. Of the five rows of this
+draw that build, only fault 68 lies on a line that the timing work changed,
+and faults 63, 64, 65 and 67 lie on unchanged lines of the changed files.
+
 7.2 Running the faults
 ----------------------
 
