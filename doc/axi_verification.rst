@@ -331,6 +331,11 @@ The findings of the design review of the interface are covered as follows.
             the register-file macros (make synth and make pnr)
    =======  ===============================================================
 
+Findings A7 to A19, from the two reviews of the node port's admission, are
+checked by the node port's unit testbench, the port's assertions in every
+mesh test and the throughput tests, as the Sternway-NoC Design Review lists
+them (section 3).
+
 4.4 Unit testbenches from the datasheet
 ---------------------------------------
 
@@ -464,8 +469,9 @@ cycle, the in-use registers, resets in mid-transfer with accesses in the first
 cycle after them, and a random mix (``make -C dv/unit test UNIT=axiregs``).
 PREADY must be low in the first cycle after every reset, and an access set up
 in that cycle completes in the second (test_regs_reset). Access phases
-without a setup phase run apart as ``axi_regs_lone``, which is a known issue
-(section 7).
+without a setup phase run apart as ``axi_regs_lone``. The block must ignore
+such a phase, as its datasheet specifies, so it completes with PRDATA zero and
+PSLVERR low and writes nothing.
 
 The readiness rule of section 4.2 holds for the units' own readies as well:
 ARREADY of the read path, AWREADY and WREADY of the write path, and class 0
@@ -692,17 +698,15 @@ named in the tool folder.
                                               31 mesh runs, all passed
    ``make -C dv/unit test UNIT=cplind``       16 cases passed on the       all pass
                                               simulator and on Verilator
-   ``make -C dv/unit test UNIT=axiregs``      All 13 cases fail, each      all pass
-                                              only on the check that
-                                              PREADY is high in the first
-                                              cycle out of reset (known
-                                              issue)
+   ``make -C dv/unit test UNIT=axiregs``      test_regs_reset and          all pass
+                                              axi_regs_lone pass (second
+                                              table below)
    ``make -C dv/unit test UNIT=axirdind``     21 cases passed on the       all pass
                                               simulator and on Verilator
    ``make -C dv/unit test UNIT=axiwrind``     35 cases passed              all pass
-   ``make -C dv/unit test UNIT=axiwr``        21 cases passed, the chain   all pass
-                                              sweep of two runs fails
-                                              (known issue)
+   ``make -C dv/unit test UNIT=axiwr``        Every case passes,           all pass
+                                              test_wr_chain and
+                                              test_wr_reset included
    ``make -C dv/axi perf``, read_throughput   0.833 beats per cycle at R   0.75
                                               (0.875 without the first
                                               and last 32 beats)
@@ -723,7 +727,7 @@ named in the tool folder.
    netlist interfaces on tiles 0 and 7        writes answered in 797
                                               cycles, 655 s
    ``make synth-axi``, setup slack            +67.4 ps worst, TNS 0, from  0 ps or
-                                              ``node_tx_space_i`` to       more
+   (before the last completer change)         ``node_tx_space_i`` to       more
                                               ``node_tx_tdata_o``. The
                                               ten worst endpoints are all
                                               injection outputs. 84,571
@@ -731,30 +735,70 @@ named in the tool folder.
                                               12 macros
    =========================================  ===========================  ==========
 
+The perf rows were measured on the final admission rule of the node port.
+The synthesis row was measured after the timing work and before the last
+change of the completer, which writes a tracker entry's fields in the cycle
+after its head. The figure on the final RTL is given in the README's results.
+
 The gate-level figures come from one run of the whole ``make gls`` target,
 which passed in 15 min 26 s under a load average of 35 to 50 on the shared
-machine. The mesh run answered the same 117 reads and 75 writes with 344
-memory requests, and ended in the same cycle, as the all-RTL run of the same
-test and seed (``make -C dv/axi TEST=random_traffic SEED=4``, 86 s). In an
-earlier run under less load, the same gate-level mesh run took 283 s.
+machine, before the node port's finalist admission and the timing work. The
+mesh run answered the same 117 reads and 75 writes with 344 memory requests,
+and ended in the same cycle, as the all-RTL run of the same test and seed
+(``make -C dv/axi TEST=random_traffic SEED=4``, 86 s). In an earlier run
+under less load, the same gate-level mesh run took 283 s. A later run of
+``make gls`` passed both checks of the interface as well. The interface's
+gate-level checks on the final RTL, with their figures, are given in the
+README's results.
 
-The regression row above was measured before the first-cycle rule of section
-4.2 and before write_response_no_data. The changed and new mesh tests were
-run one at a time on 2x2x2 at their regression seeds (``make -C dv/axi test
-TEST=name SEED=n``), and the unit runs with ``make -C dv/unit test UNIT=name
-ONLY=runs``. Their results are listed below. The full regression has not been
-run again since. The second testbenches of the read path, write path and
-completer were run on the simulator named in the tool folder only, after the
-first-cycle checks were added and the release moved to just after a clock
-edge. The Verilator rows of the first table predate that change.
+The layout flow (``make pnr-axi``) was run on every unit of the final RTL.
+Every net was routed without a DRC violation, and every routed netlist was
+proved equivalent to its RTL. The results are listed below.
+
+.. table:: Layout of the interface units (``make pnr-axi``), slack in ps
+
+   ============  ======  ========  =======  ========  =======
+   Unit          Cells   Setup WC  Hold WC  Setup BC  Hold BC
+   ============  ======  ========  =======  ========  =======
+   axi_rd_path   24,086  +98.2     +48.6    +292.1    +11.5
+   axi_wr_path   33,923  +169.0    +53.5    +317.0    +13.0
+   axi_cpl       52,139  +30.4     +54.4    +267.1    +13.9
+   axi_port      1,905   +35.7     0.0      +94.7     0.0
+   axi_regs      1,217   +1200.7   +24.0    +1612.1   +15.3
+   ============  ======  ========  =======  ========  =======
+
+The completer row was measured after the change that writes a tracker
+entry's fields in the cycle after its head. The run before that change
+failed setup at -17.6 ps at the worst corner, on the paths from
+``req_beat_i`` into the tracker entries, with about 660 ps of hold buffers on
+that input. No unit's equivalence check finds an undefined value of the
+reference any longer, so every check runs without treating undefined values
+as don't care.
+
+The regression row of the first table was measured before the first-cycle
+rule of section 4.2, before write_response_no_data and before the timing
+work. The changed and new mesh tests were run one at a time on 2x2x2 at
+their regression seeds (``make -C dv/axi test TEST=name SEED=n``), and the
+unit runs with ``make -C dv/unit test UNIT=name ONLY=runs``. Their results
+are listed below. The whole regression runs again in ``make ci``, and its
+result on the final RTL is given in the README's results. The second
+testbenches of the read path, write path and completer were run on the
+simulator named in the tool folder only, after the first-cycle checks were
+added and the release moved to just after a clock edge. The Verilator rows
+of the first table predate that change.
 
 .. table:: Runs of the changed and new tests
 
-   ======================================  ========  ====================================
+   ======================================  ========  ========================================
    Run                                     Seeds     Result
-   ======================================  ========  ====================================
-   reset_first_cycle                       15        Fails, known issue (section 7)
-   write_response_no_data                  27        Fails, known issue (section 7)
+   ======================================  ========  ========================================
+   reset_first_cycle                       15        Passes. Every ready is low in the first
+                                                     cycle out of reset, and every offer is
+                                                     taken in the second
+   write_response_no_data                  27        Passes. Both one-beat responses are
+                                                     dropped and counted, and the write
+                                                     keeps its record and tag until its
+                                                     own response
    class0_turn                             24        Passes
    hazard_release                          29, 1, 2  Passes. Every case at the datasheet's
                                                      figure, 4 for reads and 3 + B for
@@ -767,26 +811,33 @@ edge. The Verilator rows of the first table predate that change.
                                                      its access phase
    cplind_e16, cplind_e4                   1, 2, 3   All 6 runs pass, with the first-cycle
                                                      checks of test_cplind_reset_mid_traffic
-   axirdind_default, axirdind_small        1, 2, 3   test_rdind_reset fails in each (known
-                                                     issue), the other 9 cases pass
+   axirdind_default, axirdind_small        1, 2, 3   All 6 runs pass, test_rdind_reset
+                                                     included
    axirdind_unmatched                      1, 2, 3   All 3 runs pass
-   axiwrind_default, axiwrind_min          1, 2, 3   test_wrind_reset fails in each (known
-                                                     issue), the other 16 cases pass
+   axiwrind_default, axiwrind_min          1, 2, 3   All 6 runs pass, test_wrind_reset
+                                                     included
    axiwrind_drop                           1, 2, 3   All 3 runs pass
-   axi_regs                                1, 2, 3   test_regs_reset fails in each (known
-                                                     issue), the other 11 cases pass
-   axi_regs_lone                           1, 2, 3   Fails as before (known issue)
-   ======================================  ========  ====================================
+   axi_regs                                1, 2, 3   All 3 runs pass, test_regs_reset
+                                                     included
+   axi_regs_lone                           1, 2, 3   All 3 runs pass
+   axird, axiwr, cpl (first unit           1         Pass. test_rd_reset, test_wr_reset and
+   testbenches)                                      test_cpl_reset_mid_traffic follow the
+                                                     first-cycle rule, and test_wr_chain
+                                                     passes with the testbench's random
+                                                     response draw fixed
+   ======================================  ========  ========================================
 
 Line and branch coverage of the interface is measured by ``make coverage``
-over the unit testbenches of the read path, write path, completer and
-register block and the one mesh run of section 3, which alone reaches the port
-and the top. In the CI run every file of the interface reached 100 % of its
-lines, and every file but the write return 100 % of its branches (the write
-return 53 of 54). Every reachable cover point of the interface was hit. The
-port's ``c_tx_head_waits`` is excluded, because the node drives non-zero
-ingress space only while TREADY is high, and a proof in the coverage target
-shows that a head of the port never waits.
+over every unit testbench of the interface and the whole 2x2x2 mesh
+regression of section 3 with both pool settings, which alone reaches the top.
+The figures of this run set are given in the README's results. In the
+earlier run set, which held one mesh run on 2x1x1 in place of the
+regression, every file of the interface reached 100 % of its lines, every
+file but the write return 100 % of its branches (the write return 53 of 54),
+and every reachable cover point of the interface was hit. The port's
+``c_tx_head_waits`` is excluded, because the node drives non-zero ingress
+space only while TREADY is high, and a proof in the coverage target shows
+that a head of the port never waits.
 
 6.1 Planted faults
 ------------------
@@ -827,39 +878,10 @@ the same plan, section 7.3.
 7. Known issues
 ===============
 
-The runs below fail and stay in as known issues of their makefiles. Each
-gives the stimulus, what the datasheet expects and what was seen.
-
-* reset_first_cycle (``dv/axi``): every tile is offered AR, AW with W, an
-  APB read and a stray write response at the node egress in the first cycle
-  out of reset. The rule of section 4.2 expects AWREADY, WREADY, ARREADY,
-  the egress TREADY and PREADY low in that cycle and every offer taken in the
-  second. All five are high in the first cycle on every tile, and every
-  offer is taken in it. RREADY and BREADY are low. The transfers complete and
-  the stray responses are counted.
-* axirdind_default and axirdind_small at seeds 1, 2 and 3, test_rdind_reset
-  (``dv/unit``): after each of five resets in mid-traffic, an AR is offered
-  from the first cycle out of reset. The rule of section 4.2 expects ARREADY
-  low in the first cycle after every reset, the initial one included, and the
-  AR taken in the second. ARREADY is high in the first cycle after all six
-  releases, and each AR is taken in it. The reads then complete and are
-  correct.
-* axiwrind_default and axiwrind_min at seeds 1, 2 and 3, test_wrind_reset
-  (``dv/unit``): after each of six resets in mid-traffic, AW and the first W
-  beat of a write are offered from the first cycle out of reset. The rule
-  expects AWREADY and WREADY low in the first cycle after every reset and both
-  taken in the second. AWREADY and WREADY are high in the first cycle after
-  all seven releases, and AW and W are taken in it. The writes then complete
-  with the expected request packets and B.
-* write_response_no_data (``dv/axi``): tile 6 has one two-beat write
-  outstanding at tile 1, whose memory takes 400 cycles, and the testbench
-  offers a write response of one beat (TLAST on the header) with that
-  write's tag. Section 6.6 expects it dropped and counted, with the record
-  and tag still in use and no B before the write's own response. The packet
-  is taken as the write's response instead: B is given at once, before the
-  memory has answered, OUTSTANDING and TAGS_IN_USE read zero and CNT_UNMATCHED
-  does not count it. A second one-beat packet, to a free tag, is dropped and
-  counted.
+No run of the interface's makefiles fails, and their known-issue lists are
+empty. The readiness rule of section 4.2, the lone access phase of the
+register block, the chain sweep of the write path's first testbench and the
+one-beat write response, listed here before, now pass.
 
 The weaknesses below are known.
 
@@ -875,8 +897,8 @@ The weaknesses below are known.
   datasheet gives no cycle count from an address handshake to ERR_STATUS
   (section 8). Only the meeting of two reports, or of a report and a clear,
   is checked against the datasheet.
-* The cycle at which a held transaction leaves is measured by
-  hazard_release only under the datasheet's zero-load conditions, on one
+* The cycle at which a held transaction leaves is checked exactly by
+  hazard_release, but only under the datasheet's zero-load conditions, on one
   pair of tiles, and with the held address taken at least 40 cycles before
   the end of its wait. An address taken in the last cycles before the end
   of the wait, and W beats offered before cycle t, are not tried. hazard_hold
@@ -890,17 +912,20 @@ The weaknesses below are known.
   cycle out of reset, because no R or B can be offered then.
 * ``make synth-axi`` times with ideal clocks and wires by fan-out, before
   any repair, and times no hold. Its margin on the injection outputs rests
-  on the kept hierarchy of the node port's per-slice select. ``make pnr-axi``
-  has not been run on the finalist rule or on the present completer intake
-  and injection select.
-* The throughput targets are measured in one direction only. Traffic in both
-  directions between two tiles is capped below both targets (interface
-  datasheet, section 8.1) and is not run.
-* The first unit testbenches, written with the RTL, still expect a transfer
-  in the first cycle after reset: AR in test_rd_reset, AW with AWREADY high in
-  test_wr_reset and a pick on class 0 ready in test_cpl_reset_mid_traffic.
-  They were not changed and must follow the unit datasheets once the ready
-  flops of section 4.2 are placed.
+  on the kept hierarchy of the node port's per-slice select. The synthesis
+  figure of section 6 predates the last completer change.
+* The node port's layout has 0.0 ps of hold slack at both corners
+  (``make pnr-axi``), so it meets hold with no margin.
+* The completer's layout meets setup with 30.4 ps at the worst corner, the
+  least of the interface's units. Before its tracker entry fields were
+  written a cycle after the head, the paths from the node's request beat
+  into the entries failed at -17.6 ps.
+* The gate-level figures of section 6 come from a run before the finalist
+  admission and the timing work, so they do not describe the final RTL.
+* The throughput targets are measured in one direction only, at one seed and
+  on one pair of tiles. Traffic in both directions between two tiles is
+  capped below both targets (interface datasheet, section 8.1) and is not
+  run.
 * The second unit testbenches check their unit's readies in the first cycle
   after reset only in their reset case, so a later change that breaks the
   rule after the reset at the start of another case is not seen there.
@@ -913,10 +938,6 @@ The weaknesses below are known.
   reset case fails its first-cycle checks, so those checks can fail.
 * A response's TDEST is checked only to lie inside the mesh, not against the
   source of its request.
-* Coverage runs the whole 2x2x2 mesh regression under Verilator and reports
-  the interface's files on it alone as well as merged with the unit
-  testbenches (node test plan, coverage section).
-* The throughput targets are measured at one seed and one pair of tiles.
 * The gate-level reset check runs no clock edge before reset is asserted
   (section 4.5), so the netlist is not clocked while its state is unknown.
 * The gate-level mesh test relies on the simulator passing over the
