@@ -1048,8 +1048,10 @@ of the datasheet's section 5.2 stays.
 ===============
 
 The runs below fail against the datasheet and stay in as known issues. They
-are listed in ``KNOWN_ISSUES`` or ``PERF_KNOWN_ISSUES`` of the test makefile,
-so they are reported but do not fail the regression or ``make perf``.
+are listed in ``PERF_KNOWN_ISSUES`` of the test makefile, so they are
+reported but do not fail ``make perf``. ``KNOWN_ISSUES`` of the regression is
+empty. reset_first_cycle and node_first_cycle, listed here before, pass since
+TREADY and PREADY are driven from flops reset low.
 
 .. table:: Known issues
 
@@ -1059,13 +1061,6 @@ so they are reported but do not fail the regression or ``make perf``.
    saturation_4x4x4_12_1_1_0         In ``make perf``: 0.432 accepted flits per node per cycle against
                                      the target of 0.45.
    saturation_4x4x4_15_1_1_0         In ``make perf``: 0.421 against 0.45.
-   reset_first_cycle_2x2x2_1_1_1_0   TREADY and PREADY are high in the first cycle out of reset, and
-                                     the beat offered then is taken at the third edge after rst_ni
-                                     rises instead of the fourth. The node does not yet drive its
-                                     readies from flops reset low.
-   node_first_cycle_2x2x2_1_1_1_0    TREADY and PREADY are high in the first cycle out of reset, and
-                                     the beat is accepted in that cycle and leaves on West a cycle
-                                     early, for the same reason.
    ================================  ================================================================
 
 Line and branch holes and the excluded coverage points are listed in section 10.
@@ -1463,8 +1458,11 @@ throughout. The sideband inputs are held at zero, as at the edge of the mesh.
 The results below were measured with ``make gls`` on the shared machine,
 with three synthesis threads and a load average of 35 to 50 on eight cores.
 The whole target, with the two checks of the AXI5 network interface, took
-15 min 26 s and passed. The interface's own figures are in its verification
-plan (section 6).
+15 min 26 s and passed. That run was made before the node's TREADY and
+PREADY were driven from flops reset low. A later run of ``make gls`` passed
+all four checks, the node's mesh test with netlist nodes 0 and 7 and its
+reset from unknown state among them. The interface's own figures are in its
+verification plan (section 6).
 
 .. table:: Gate-level results
 
@@ -1797,20 +1795,23 @@ port connections, which carry no coverage points.
 10.3 Results
 ------------
 
-The figures below come from ``make coverage`` in the CI run of a clean clone
-(README, measured results), made while the coverage runs held one AXI5 NI
-mesh run on 2×1×1 instead of the whole 2×2×2 regression. The coverage of the
-whole regression, and the report of the AXI5 NI files on it alone, have not
-been measured yet. That run passed: 1,213 of 1,213 lines, 840 of 841
-branches and 33 of 33 cover points. Three runs of the node regression are
-left out of the coverage runs by design. err_saturation and node_err_long
+The coverage of the present run set, with the whole 2×2×2 regression of the
+AXI5 NI, and the report of the AXI5 NI files on it alone, are measured by
+``make coverage`` in ``make ci`` on the final RTL, and their figures are
+given in the README's results. The figures below are from the earlier run
+set, in the CI run of a clean clone, while the coverage runs held one AXI5
+NI mesh run on 2×1×1 instead of the regression. That run passed: 1,213 of
+1,213 lines, 840 of 841 branches and 33 of 33 cover points. The node port's
+injection select (``sw_axi_port_select.sv``) did not yet exist and is not in
+the table. Three runs of the node regression are left out of the coverage
+runs by design. err_saturation and node_err_long
 step the error counters through 65,535 errors, and under Verilator
 err_saturation had not ended after nine minutes. reg_simultaneous takes 18
 minutes under Verilator, and w1c_runt_stream hits its one cover point
 (section 10.5). The lowest file is the AXI5 NI write return, whose one missed
 branch is listed in the holes file.
 
-.. table:: Line and branch coverage per file (``make coverage`` in the CI run)
+.. table:: Line and branch coverage per file (``make coverage``, earlier run set)
 
    =====================  =================  =================  =========  ============
    File                   Lines              Branches           Excluded   Result
@@ -1930,9 +1931,10 @@ ERR_RUNT counts all 200 runts. Because the next runt sets the bit again, this
 test cannot tell whether a set wins over a clear in the same cycle, and that
 rule is checked by reg_simultaneous alone, which the coverage runs leave out.
 The AXI5 NI register block's two cover points are reached by its unit
-testbench (``UNIT=axiregs``). The results of the CI run are listed below.
+testbench (``UNIT=axiregs``). The results of the earlier run set are listed
+below.
 
-.. table:: Cover points (``make coverage`` in the CI run)
+.. table:: Cover points (``make coverage``, earlier run set)
 
    =====================  =================================  ========  ==========
    File                   Cover point                        Count     Result
@@ -1977,10 +1979,12 @@ testbench (``UNIT=axiregs``). The results of the CI run are listed below.
 10.6 Run time
 -------------
 
-Within the CI run of a clean clone on eight cores, ``make coverage`` took
-17 minutes, against 12 minutes before the AXI5 NI mesh run was added. The
-Verilator build of the 2×1×1 AXI5 NI mesh took 2 to 4 minutes on the shared
-machine and runs beside the node's mesh builds, and the backpressure run on
-it takes about 15 s. Every unit run builds its own model, so the builds set
-the time rather than the runs.
+Within the CI run of a clean clone on eight cores, with the earlier run set,
+``make coverage`` took 17 minutes, against 12 minutes before the AXI5 NI mesh
+run was added. The Verilator build of the 2×1×1 AXI5 NI mesh took 2 to 4
+minutes on the shared machine, and the backpressure run on it about 15 s.
+The present run set builds the 2×2×2 AXI5 NI mesh with the default and the
+smallest pools instead, which took 14 and 11 processor minutes (section 3).
+Every unit run builds its own model, so the builds set the time rather than
+the runs.
 
