@@ -165,7 +165,8 @@ showed a fault of the RTL, which already behaved as the corrected text says.
    A5   A refused atomic transaction owes R       Medium    The port has no AWATOP, and the property      Port list check of the
         beats that never come                               Atomic_Transactions is False                  interface's verification
    A6   The data buffers would be twice the       Budget    Both buffers sit behind the RAM wrapper on    make synth-axi (twelve macros,
-        node's flops                                        the PDK's 1R1W register-file macros           21,957 flops); make pnr-axi,
+        node's flops                                        the PDK's 1R1W register-file macros           21,957 flops, 22,461 after the
+                                                                                                          timing work); make pnr-axi,
                                                                                                           the macros placed in the read
                                                                                                           path and completer layouts
    A7   A pick on a stale space bound takes a     Medium    No bounds. One finalist per class is chosen   axi_port unit test (review
@@ -173,6 +174,8 @@ showed a fault of the RTL, which already behaved as the corrected text says.
         fits (6-beat writes every 9 cycles                  space of the cycle chooses between the two,   in the mesh tests;
         instead of 8, 16-beat writes at 0.55 W              so a source that may start is never held by   read_throughput and
         beats per cycle)                                    one that may not                              write_throughput on 4×4×4
+                                                                                                          (0.833 R and 0.622 W beats
+                                                                                                          per cycle on the final rule)
    A8   A bound stale after a packet passes a     Medium    As A7                                         As A7
         write that fits by a whole response
         packet (5-beat writes at 0.50 W beats
@@ -209,11 +212,16 @@ showed a fault of the RTL, which already behaved as the corrected text says.
         would be presented again as the second              and the owner while locked, as the RTL does.  cycle); mesh scoreboard
         beat                                                a_tx_no_idle is in the assertion table
    A17  The timing figures of the change          Low       The datasheet gives the maximum and minimum   make synth-axi; make pnr-axi,
-        disagreed on a path it does not touch,              delays of the space and the injection         not run on this rule
-        and no minimum delay was given for the              outputs and the synthesis slack of the
-        injection outputs                                   injection path (+1.4 ps). The worst path of
-                                                            the interface, -5.1 ps in the ejection into
-                                                            the completer, is a known weakness
+        disagreed on a path it does not touch,              delays of the space and the injection         not run on this rule at the
+        and no minimum delay was given for the              outputs and the synthesis slack of the        review. On the final RTL every
+        injection outputs                                   injection path (+1.4 ps). The worst path of   unit meets setup and hold
+                                                            the interface, -5.1 ps in the ejection into   (node port +35.7 ps setup WC,
+                                                            the completer, is a known weakness. After     0.0 ps hold at both corners)
+                                                            the later timing work, make synth-axi gave
+                                                            +67.4 ps and TNS 0 before the last
+                                                            completer change, and the injection path
+                                                            is timed by port delays without an
+                                                            exception
    A18  The unit datasheet called PREADY the      Low       Answered in the merged change. PREADY is a    axiregs unit test
         reset net, against the reset rule that              flag register reset low, in the RTL and in    (a_pready_first_cycle,
         the reset net drives no output                      the unit datasheet                            a_pready_after_first)

@@ -57,7 +57,11 @@ datasheet (section 3.3) with an ID width of 4, and is not repeated here.
 The tracker has CPL_ENTRIES entries. An entry is allocated when the head beat
 of a request packet is taken, always the lowest free one, and is freed when
 the last beat of its response packet is taken by injection. Each entry holds
-the source node, the tag, the kind and the part length. The phase of an entry
+the source node, the tag, the kind and the part length. The entry is marked
+in use at the head beat, and its fields are written in the next cycle from
+registers loaded at the head. This keeps the late head beat off the write
+enables of every entry. No entry is read before its request has left the AR
+or AW queue, which is later. The phase of an entry
 follows from where it is held, as the table below shows.
 
 .. table:: Entry phases
@@ -253,6 +257,7 @@ AW, W and the response output (valid held and payload stable until taken).
    a_alloc_unused      An entry is never allocated while in use or in any phase
    a_free_done         Only a Complete entry is freed
    a_count_matches     The entry count equals the used bits
+   a_fill_in_use       The entry whose fields are written is marked in use
    a_ar_entry          The AR ID is a read entry in phase Request
    a_aw_entry          The AW ID is a write entry in phase Request
    a_r_entry           R only for an Issued read entry
