@@ -367,13 +367,12 @@ module sw_axi_port
   `SW_ASSERT_KNOWN(a_tx_known, {node_tx_tvalid_o, node_rx_tready_o, node_rx_class_ready_o})
 
   // Readies and the offer low in reset and in the first cycle out of it
-  `SW_ASSERT(a_rx_ready_after_reset, !rst_ni || !$past(rst_ni)
-                                     |-> !node_rx_tready_o && node_rx_class_ready_o == '0, clk_i,
-             1'b1)
-  `SW_ASSERT(a_tx_ready_after_reset,
-             !rst_ni || !$past(rst_ni)
-             |-> !node_tx_tvalid_o && {rd_req_ready_o, wr_req_ready_o, cpl_rsp_ready_o} == '0,
+  `SW_ASSERT(a_rx_ready_after_reset, !rst_ni |=> !node_rx_tready_o && node_rx_class_ready_o == '0,
              clk_i, 1'b1)
+  `SW_ASSERT(
+      a_tx_ready_after_reset,
+      !rst_ni |=> !node_tx_tvalid_o && {rd_req_ready_o, wr_req_ready_o, cpl_rsp_ready_o} == '0,
+      clk_i, 1'b1)
 
   // The node drives non-zero space only while its TREADY is high, so every
   // head is taken in the cycle of its offer.

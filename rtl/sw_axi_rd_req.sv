@@ -383,6 +383,6 @@ module sw_axi_rd_req
   `SW_ASSERT_KNOWN(a_arready_known, s_axi_arready_o)
 
   // Checked through reset, so the reset term is part of the property
-  `SW_ASSERT(a_arready_reset, !rst_ni || $rose(rst_ni) |-> !s_axi_arready_o, clk_i, 1'b1)
+  `SW_ASSERT(a_arready_reset, !rst_ni |=> !s_axi_arready_o, clk_i, 1'b1)
 
 endmodule

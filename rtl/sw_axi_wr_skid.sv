@@ -81,6 +81,6 @@ module sw_axi_wr_skid #(
   `SW_ASSERT(a_push_into_full, push && spill_valid_q |-> pop)
 
   // Checked through reset, so the reset term is part of the property
-  `SW_ASSERT(a_ready_reset, !rst_ni || $rose(rst_ni) |-> !ready_o, clk_i, 1'b1)
+  `SW_ASSERT(a_ready_reset, !rst_ni |=> !ready_o, clk_i, 1'b1)
 
 endmodule

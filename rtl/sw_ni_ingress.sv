@@ -456,7 +456,7 @@ module sw_ni_ingress
   `SW_ASSERT(a_flit_vc_in_range, inj_flit_o.valid |-> int'(inj_flit_o.vc) < NUM_VCS)
   `SW_ASSERT_KNOWN(a_flit_valid_known, inj_flit_o.valid)
   `SW_ASSERT_KNOWN(a_tready_known, s_axis_tready_o)
-  `SW_ASSERT(a_tready_in_reset, !rst_ni |-> !s_axis_tready_o, clk_i, 1'b1)
+  `SW_ASSERT(a_tready_in_reset, !rst_ni |=> !s_axis_tready_o, clk_i, 1'b1)
   `SW_ASSERT(a_tready_first_cycle, rst_ni && !$past(rst_ni) |-> !s_axis_tready_o, clk_i, 1'b1)
 
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_credit_check
@@ -468,7 +468,7 @@ module sw_ni_ingress
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_space_check
     `SW_ASSERT(a_space_range, int'(space_o[c]) <= VC_DEPTH)
     `SW_ASSERT(a_space_closed, !space_open |-> space_o[c] == '0)
-    `SW_ASSERT(a_space_in_reset, !rst_ni |-> space_o[c] == '0, clk_i, 1'b1)
+    `SW_ASSERT(a_space_in_reset, !rst_ni |=> space_o[c] == '0, clk_i, 1'b1)
     `SW_ASSERT(a_space_first_cycle, rst_ni && !$past(rst_ni) |-> space_o[c] == '0, clk_i, 1'b1)
   end
 

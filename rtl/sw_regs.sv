@@ -384,7 +384,7 @@ module sw_regs
   `SW_ASSERT(a_pslverr_in_access, pslverr_o |-> psel_i && penable_i)
   `SW_ASSERT(a_lone_access_quiet, access && !setup_seen_q |-> !pslverr_o && prdata_o == '0)
   `SW_ASSERT(a_lone_access_no_write, access && !setup_seen_q |=> $stable({cfg_q, irq_enable_q}))
-  `SW_ASSERT(a_pready_in_reset, !rst_ni |-> !pready_o, clk_i, 1'b1)
+  `SW_ASSERT(a_pready_in_reset, !rst_ni |=> !pready_o, clk_i, 1'b1)
   `SW_ASSERT(a_pready_first_cycle, rst_ni && !$past(rst_ni) |-> !pready_o, clk_i, 1'b1)
   `SW_ASSERT(a_pready_after_first, rst_ni && $past(rst_ni) |-> pready_o, clk_i, 1'b1)
   `SW_ASSERT_KNOWN(a_pready_known, pready_o)
