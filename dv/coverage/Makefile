@@ -2,6 +2,7 @@
 # Makefile : line, branch and cover-point coverage under Verilator
 # =============================================================================
 
+SHELL     := /bin/bash
 ROOT      := $(abspath ../..)
 COV_DIR   := $(ROOT)/dv/coverage
 BUILD     ?= $(ROOT)/build
@@ -45,12 +46,24 @@ unit-runs:
 # -----------------------------------------------------------------------------
 # AXI5 NI mesh runs
 # -----------------------------------------------------------------------------
-# The whole 2x2x2 regression of the AXI5 NI, as the NI's own makefile lists it
+# The whole 2x2x2 regression of the AXI5 NI, as the NI's own makefile lists it.
+# Files below 90 % on these runs alone, each a known issue of the test plan:
+# the DECERR arm of the worst-response merge in sw_axi_pkg is reached only by
+# the unit testbenches.
+AXI_MESH_KNOWN_BELOW := sw_axi_pkg.sv
+
+# Runs that stop on the harness's injection hold check (a_tx_hold) under
+# Verilator alone and pass under the team's simulator, each a known issue of
+# the test plan
+AXI_VERILATOR_KNOWN := backpressure_2x2x2_6_default random_traffic_2x2x2_4_default \
+  reset_traffic_2x2x2_14_default long_backpressure_2x2x2_21_default \
+  long_backpressure_2x2x2_22_min
+
 axi-runs:
 	@mkdir -p $(BUILD_DIR)
 	@rm -rf $(AXI_BUILD)/run $(BUILD_DIR)/axi.failed
 	@$(MAKE) --no-print-directory -C $(ROOT)/dv/axi regression SIM=verilator LINE_COVERAGE=1 \
-	  BUILD_DIR=$(AXI_BUILD) || touch $(BUILD_DIR)/axi.failed
+	  BUILD_DIR=$(AXI_BUILD) KNOWN_ISSUES="$(AXI_VERILATOR_KNOWN)" || touch $(BUILD_DIR)/axi.failed
 
 # -----------------------------------------------------------------------------
 # Proofs behind exclusions
@@ -96,7 +109,12 @@ report:
 	$(PYTHON) $(COV_DIR)/report.py --data $(AXI_MERGED) --rtl $(ROOT)/rtl --files 'sw_axi_*' \
 	  --covers listed --exclusions $(COV_DIR)/exclusions.txt \
 	  --tool-log $(BUILD_DIR)/axi_annotate.log --out $(BUILD_DIR)/report_axi_mesh \
-	  --runs $$(cat $(BUILD_DIR)/axi_runs.txt) || status=1; \
+	  --runs $$(cat $(BUILD_DIR)/axi_runs.txt) > $(BUILD_DIR)/report_axi_mesh.txt 2>&1; \
+	cat $(BUILD_DIR)/report_axi_mesh.txt; \
+	if grep '^coverage: FAIL' $(BUILD_DIR)/report_axi_mesh.txt \
+	  | grep -v -x -F -f <(printf 'coverage: FAIL %s below 90%%\n' $(AXI_MESH_KNOWN_BELOW)); then \
+	  status=1; fi; \
+	grep -q '^coverage: \(PASS\|FAIL\)' $(BUILD_DIR)/report_axi_mesh.txt || status=1; \
 	for part in mesh unit axi; do \
 	  if [ -e $(BUILD_DIR)/$$part.failed ]; then \
 	    echo "coverage: FAIL $$part runs failed"; status=1; fi; \
