@@ -878,10 +878,33 @@ the same plan, section 7.3.
 7. Known issues
 ===============
 
-No run of the interface's makefiles fails, and their known-issue lists are
-empty. The readiness rule of section 4.2, the lone access phase of the
-register block, the chain sweep of the write path's first testbench and the
-one-beat write response, listed here before, now pass.
+Every run of the interface's regression and unit testbenches passes under
+the team's simulator. The readiness rule of section 4.2, the lone access
+phase of the register block, the chain sweep of the write path's first
+testbench and the one-beat write response, listed here before, now pass. The
+items below are known issues of ``make coverage``, which runs the same mesh
+regression under Verilator.
+
+* backpressure (seed 6), random_traffic (seed 4), reset_traffic (seed 14)
+  and long_backpressure (seeds 21 and 22, the second with the minimum pools)
+  stop under Verilator on the harness's injection hold check ``a_tx_hold``
+  (TVALID high and TREADY low must be followed by TVALID high and a stable
+  beat). The same runs pass under the team's simulator. In backpressure, a
+  trace of tile 2 and a clocked probe beside the assertion show TREADY high at
+  every edge around the failure, both as values and as sampled values, and
+  the team's simulator gives the same beats in the same cycles, so no stall
+  takes place and no beat is lost or changed. The check fails on values that
+  the simulation never settles on, which points at Verilator's evaluation of
+  the handshake macro over the combinational paths that cross the mesh. The
+  other four runs fail with the same signature and were not traced. The runs
+  stay in the coverage regression, listed in ``dv/coverage/Makefile``, and
+  their coverage up to the stop is counted. A form of the check with the
+  previous cycle's values held in registers was not tried.
+* On the mesh regression alone, ``sw_axi_pkg.sv`` reaches 13 of 15 lines
+  and 2 of 3 branches, below 90 %, because the DECERR arm of the
+  worst-response merge is reached only by the unit testbenches. Every other
+  file of the interface reaches 90 % on the mesh regression alone, and every
+  file reaches it on all runs together.
 
 The weaknesses below are known.
 
