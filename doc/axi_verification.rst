@@ -900,6 +900,11 @@ regression under Verilator.
   stay in the coverage regression, listed in ``dv/coverage/Makefile``, and
   their coverage up to the stop is counted. A form of the check with the
   previous cycle's values held in registers was not tried.
+* The node port's unit testbench (axi_port) stops at time zero under
+  Verilator alone, on ``a_tx_no_bubble`` over the random start state before
+  the reset is seen, and passes under the team's simulator. It is listed in
+  ``dv/coverage/Makefile``, and the port's coverage comes from the mesh
+  regression.
 * On the mesh regression alone, ``sw_axi_pkg.sv`` reaches 13 of 15 lines
   and 2 of 3 branches, below 90 %, because the DECERR arm of the
   worst-response merge is reached only by the unit testbenches. Every other

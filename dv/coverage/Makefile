@@ -41,7 +41,12 @@ unit-runs:
 	@mkdir -p $(BUILD_DIR)
 	@rm -rf $(UNIT_BUILD) $(BUILD_DIR)/unit.failed
 	@$(MAKE) --no-print-directory -C $(ROOT)/dv/unit test SIM=verilator LINE_COVERAGE=1 \
-	  BUILD_DIR=$(UNIT_BUILD) || touch $(BUILD_DIR)/unit.failed
+	  BUILD_DIR=$(UNIT_BUILD) KNOWN_ISSUES="$(UNIT_VERILATOR_KNOWN)" || touch $(BUILD_DIR)/unit.failed
+
+# The node port's testbench stops at time zero under Verilator alone, on
+# a_tx_no_bubble over the random start state, and passes under the team's
+# simulator; a known issue of the AXI5 NI test plan
+UNIT_VERILATOR_KNOWN := axi_port
 
 # -----------------------------------------------------------------------------
 # AXI5 NI mesh runs
