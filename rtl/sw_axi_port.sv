@@ -407,6 +407,11 @@ module sw_axi_port
       a_tx_class_choice,
       !locked_q && tx_valid |-> (use_cpl ? response_fits && (cpl_first || !request_fits) : request_fits && (!cpl_first || !response_fits)))
 
+  // The slices repeat the class choice, so the offered beat must be the owner's
+  `SW_ASSERT(
+      a_tx_beat_of_owner,
+      tx_valid |-> {node_tx_tdata_o, node_tx_tlast_o, node_tx_tdest_o, node_tx_tuser_o} == {beat[owner].data, beat[owner].last, beat[owner].node, beat[owner].msg_class})
+
   `SW_COVER(c_tx_head_waits, !locked_q && node_tx_tvalid_o && !node_tx_tready_i)
   `SW_COVER(
       c_rsp_passes_blocked_req,
