@@ -589,6 +589,14 @@ two-flop synchronizer and accepts a new value only when two successive
 synchronized samples are equal, so a code torn by a change mid-capture is never
 used. A code that stays stable is in use within five cycles.
 
+The filter holds only while the bits of one change reach their synchronizers
+within one period of each other, so the skew between the bits is bounded on
+both sides of the pins. Inside the node each bit reaches its synchronizer
+within 800 ps of the pin (a maximum delay without clock relation in the
+node's constraints). The sensor's wiring must therefore bring the ten bits of
+one change to ``temp_code_i`` within 2,000 ps of each other, and the code may
+change at most once in that time.
+
 8.2 Sideband links and tree
 ---------------------------
 

@@ -86,8 +86,15 @@ output_budget {s_axis_tready_o m_axis_tvalid_o m_axis_tdata_o* m_axis_tlast_o m_
 # ----------------------------------------------------------------------------
 # Untimed inputs
 # ----------------------------------------------------------------------------
-# The sensor code is asynchronous and enters through a synchronizer.
-set_false_path -from [get_ports temp_code_i*]
+# The sensor code is asynchronous and enters through one synchronizer per bit.
+# Its bits are bounded in delay instead of timed to the clock, so that they
+# reach their synchronizers within a fraction of a period of each other and
+# two successive samples can never hold the same torn code. Hold is not
+# checked, since the code is not launched by clk.
+set sensor_max_delay 800
+set_input_delay -clock clk 0 [get_ports temp_code_i*]
+set_max_delay $sensor_max_delay -ignore_clock_latency -from [get_ports temp_code_i*]
+set_false_path -hold -from [get_ports temp_code_i*]
 
 # The coordinate straps are tied off and never change while the clock runs.
 set_false_path -from [get_ports node_coord_i*]

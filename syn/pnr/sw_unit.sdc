@@ -39,6 +39,16 @@ set_input_delay  -clock clk -min $in_min  $data_inputs
 set_output_delay -clock clk -max $out_max [all_outputs]
 set_output_delay -clock clk -min $out_min [all_outputs]
 
+# The sensor code enters the regulation unit asynchronously and has the
+# node's bound on its delay to the synchronizers instead of a budget.
+set sensor_max_delay 800
+set sensor_ports     [get_ports -quiet temp_code_i*]
+if {[llength $sensor_ports] > 0} {
+  set_input_delay -clock clk 0 $sensor_ports
+  set_max_delay $sensor_max_delay -ignore_clock_latency -from $sensor_ports
+  set_false_path -hold -from $sensor_ports
+}
+
 # The NI's ingress space and stream inputs are ports of the node as well, and
 # the AXI5 network interface admits a packet from the space in the same cycle.
 # They keep the node's budgets, which are tighter than those above: the space
