@@ -281,15 +281,16 @@ The response header is laid out as follows (``sw_axi_rsp_hdr_t``).
 6.1 Records and tags
 --------------------
 
-Every accepted AXI transaction takes a record from a pool per direction, and
-every part that goes on the fabric takes a tag from a pool per direction. A
-read tag owns eight beats of the read data buffer. A write tag is freed when
-its response packet arrives, and a read tag when the last beat of its data has
-left on R, so a burst longer than the tag pool completes by reusing its early
-tags. A record is freed when its response has left (the last R beat or the B
-handshake). AR or AW is accepted only while a record is free, and a part
-leaves only while a tag is free. The read path accepts at most one AR every
-two cycles, and sends at most one read request packet every two cycles.
+An accepted transaction takes its record, from a pool per direction, when it
+leaves the address buffer (one AR, two AWs), and every part that goes on the
+fabric takes a tag from a pool per direction. A read tag owns eight beats of
+the read data buffer. A write tag is freed when its response packet arrives,
+and a read tag when the last beat of its data has left on R, so a burst longer
+than the tag pool completes by reusing its early tags. A record is freed when
+its response has left (the last R beat or the B handshake). AR or AW is
+accepted only while a record is free for it and for those in the buffer, and a
+part leaves only while a tag is free. The read path accepts at most one AR
+every two cycles, and sends at most one read request packet every two cycles.
 
 Within one direction, tags are taken in the order in which transactions were
 accepted: every part of a transaction takes its tag before any part of the
@@ -351,8 +352,15 @@ enough, because the short last part of a 16-beat write then stalls W.
 
 A response packet is dropped and counted as UNMATCHED when its tag is not
 outstanding in its direction, when its kind does not match the direction, when
-a read response's length differs from the length of the tagged part, or when
-it has no data beat. A dropped packet frees no tag and changes no record.
+a read response's length differs from the length of the tagged part, when a
+write response's length is not zero, or when it has no data beat. A dropped
+packet frees no tag and changes no record.
+
+A response is matched by its tag alone. A packet dropped here, or a response
+from a node other than its request's, comes only from a fault of the fabric or
+of a remote tile. The RTL's assertions report an error in simulation on every
+dropped packet and on a matched write response from another node. A read
+response from another node that matches its tag is taken as the response.
 
 7 Completer
 ===========
@@ -492,14 +500,15 @@ or length does not match its tag (section 6), including a class 1 packet with
 a request kind. Every sink takes one beat per cycle, so ``node_rx_tready_o``
 is high in every cycle from the second cycle out of reset.
 
-Class 1 ready is high in every cycle from the second cycle out of reset, because every response was
-given its space when its request left. Class 0 ready is the completer's room
-signal and follows the sampling rule of the node's interface specification
-(section 6.6, egress class ready). It is a register, high in cycle t exactly when, after cycle
-t−1, at least two tracker entries and at least ten write staging beats are
-free. A read request packet takes one entry, and a write request packet one
-entry and one staging beat per beat after its header. Both readies are low in
-reset and in the first cycle out of reset (section 12).
+Class 1 ready is high in every cycle from the second cycle out of reset,
+because every response was given its space when its request left. Class 0
+ready is the completer's room signal and follows the sampling rule of the
+node's interface specification (section 6.6, egress class ready). It is a
+register, high in cycle t exactly when, after cycle t−1, at least two tracker
+entries and at least ten write staging beats are free. A read request packet
+takes one entry, and a write request packet one entry and one staging beat per
+beat after its header, all in the cycle of its header beat. Both readies are
+low in reset and in the first cycle out of reset (section 12).
 
 9 Registers
 ===========
@@ -566,7 +575,8 @@ it, and a report in the cycle of that write leaves the bit set. irq_o is high
 while any bit of ERR_STATUS AND IRQ_ENABLE is set.
 
 OUTSTANDING and TAGS_IN_USE show the records, tags and tracker entries in use
-in the setup cycle of the read.
+in the setup cycle of the read. OUTSTANDING counts records, so up to one read
+and two writes waiting in the address buffers are not yet in it.
 
 9.4 First error capture
 -----------------------
@@ -582,7 +592,8 @@ response.
 
 For an unmatched response the ID field holds the tag, and the address fields
 hold the source node in bits 7:0 of FIRST_ERR_ADDR_LO, in the coordinate
-layout of TID.
+layout of TID. FIRST_ERR_INFO bit 16 is set when the write return drops the
+packet (kind 3) and clear when the read return drops it (section 8.2).
 
 10 Zero-load latency
 ====================
