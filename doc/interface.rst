@@ -194,13 +194,22 @@ not stop.
 
 With two flits outstanding, each flit waits for the credit of the flit sent
 two places before it. A body flit is switched five cycles after that earlier
-flit, as the credit loop above gives. A head that waits for the credit sees
-it in output selection one cycle later, so it is switched six cycles after
-that flit. A stream of L-flit packets on the new VC therefore sends one
-packet every floor(5L/2) + 1 cycles, L / (floor(5L/2) + 1) flits per cycle.
-For eight-flit packets the flits of a packet leave 1, 4, 1, 4, 1, 4 and 1
-cycles apart and the next head follows the tail after 5 cycles, so any eight
-consecutive flits span exactly 21 cycles (8/21, about 0.381 flits per cycle).
+flit, as the credit loop above gives. A head whose credit is already usable
+in the cycle after the tail ahead of it is switched follows that tail at
+once, five cycles after the flit two places before it. A head that still
+waits for the credit sees it in output selection one cycle later, so it is
+switched six cycles after that flit. For even L every head waits, and a
+stream of L-flit packets on the new VC sends one packet every floor(5L/2) + 1
+cycles. For odd L every second head follows its tail at once, so the gaps
+between successive heads alternate (6 and 10 cycles for L = 3) and two
+packets take 2(floor(5L/2) + 1) cycles. Either way the stream carries L /
+(floor(5L/2) + 1) flits per cycle. For eight-flit packets the flits of a
+packet leave 1, 4, 1, 4, 1, 4 and 1 cycles apart and the next head follows
+the tail after 5 cycles, so any eight consecutive flits span exactly 21
+cycles (8/21, about 0.381 flits per cycle).
+
+The table below gives the rate for each packet length, with the cycles per
+packet averaged over two packets.
 
 .. table:: New VC past a full old VC, rate by packet length
 
@@ -601,11 +610,24 @@ change at most once in that time.
 ---------------------------
 
 Each direction has one sideband link in each direction, registered at the
-sender (``sw_sb_link_t``: a partial of two idle bits and a 10-bit temperature
-maximum, and a 25-bit state word). The tree is dimension-wise. A node with
-x > 0 has its parent at -x, a node with x = 0 and y > 0 at -y, and a node at
-x = y = 0 with z > 0 at -z. The root is (0,0,0). A node reads partials only
-from its children and the state word only from its parent.
+sender. The link carries the fields below.
+
+.. table:: Sideband link (``sw_sb_link_t``, 37 bits, most significant field first)
+
+   ================  =====  =====  ============================================
+   Field             Bits   Width  Meaning
+   ================  =====  =====  ============================================
+   partial.idle      36:35  2      Partial idle flags, bit 35+s for epoch set s
+   partial.temp_max  34:25  10     Partial temperature maximum
+   state             24:0   25     State word (section 8.3)
+   ================  =====  =====  ============================================
+
+The tree is dimension-wise. A node with x > 0 has its parent at -x, a node
+with x = 0 and y > 0 at -y, and a node at x = y = 0 with z > 0 at -z. The root
+is (0,0,0). A node drives its partial only toward its parent and its state
+word only toward its children, and every other field of ``sb_o`` is zero. It
+reads partials only from its children and the state word only from its parent,
+and it expects zero in every other field of ``sb_i``.
 
 Node depth is d = x + y + L·z and the tree depth is
 D = (MX-1) + (MY-1) + L·(MZ-1), where L is the build parameter
@@ -638,11 +660,14 @@ The state word carries the fields below.
    floor     8      Throttle floor, flits per 256 cycles
    ========  =====  ===================================================
 
-An NI adopts the word it receives whenever it is at a packet boundary. It is
-at a boundary when no packet is part-way through ingress, and also while it is
-dropping the beats of an over-long packet after its tail or of a packet with a
-bad destination. A packet whose first beat was stamped in one epoch finishes in
-that epoch.
+Each node registers the state word once, from its parent's link or, at the
+root, from the controller. Its NI adopts mode, L_th and epoch of the
+registered word at the end of every cycle in which it is at a packet boundary,
+and the throttle (section 9) uses the throttle flag, T_L and floor of the
+registered word in every cycle. The NI is at a boundary when no packet is
+part-way through ingress, and also while it is dropping the beats of an
+over-long packet after its tail or of a packet with a bad destination. A
+packet whose first beat was stamped in one epoch finishes in that epoch.
 
 8.4 Idle flags and the drain barrier
 ------------------------------------
@@ -703,22 +728,31 @@ the table below, where the current state is the last applied one.
    Tr_B                          max > T_L      Th_B with L_th = MZ - 1
    Th_B, L_th > 0                max > T_L      Th_B with L_th - 1
    Th_B, L_th = 0                max > T_L      Throttle on, THROTTLE interrupt
-   Any, a change unconfirmed     max > T_L      Throttle on, DRAIN_STALL interrupt, no change
+   Any, a change unconfirmed     max > T_L      Throttle on, DRAIN_STALL interrupt, no change,
+                                                any held change kept
+   Any, a change unconfirmed     max < T_S      Throttle off at once. Where a row below gives a
+                                                change, it replaces the held change
    Th_B, L_th < MZ               max < T_S      Th_B with L_th = MZ, throttle off
    Th_B, L_th = MZ               max < T_S      Tr_B, throttle off
    Tr_B                          max < T_S      Throttle off
    Any                           otherwise      Unchanged
    ============================  =============  ================================================
 
-The first sample is taken SAMPLE_PERIOD cycles after reset, and later ones
-every SAMPLE_PERIOD cycles while CTRL.ENABLE is set. Every routing change writes
-mode and L_th and flips the epoch in the same cycle. A change counts as
-unconfirmed from its flip until drained is set, and also in the cycle in which a
-held change is applied. A sample in that cycle is judged against the state
-that the held change applies. A change computed while the previous one is unconfirmed is held. Only
-the latest held change is kept, and it is applied in the cycle after the drain
-is confirmed, or dropped if it equals the current state. The throttle flag
-changes without a flip. A sample above T_L takes precedence over one below T_S.
+A sample in cycle t takes the largest of the root's own filtered code and the
+maxima on its children's sideband links in cycle t−1. Its result is in
+CTRL_STATUS from cycle t+1 and in the state word on the children's links from
+cycle t+2. The first sample is in cycle 1024 out of reset, and later ones
+follow every SAMPLE_PERIOD cycles while CTRL.ENABLE is set. While CTRL.ENABLE
+is clear no sample is taken, and the first one after it is set comes
+SAMPLE_PERIOD cycles after the access phase of the write. Every routing change
+writes mode and L_th and flips the epoch in the same cycle. A change counts as
+unconfirmed from its flip until drained is set, and also in the cycle in which
+a held change is applied. A sample in that cycle is judged against the state
+that the held change applies. A change computed while the previous one is
+unconfirmed is held. Only the latest held change is kept, and it is applied in
+the cycle after the drain is confirmed, or dropped if it equals the current
+state. The throttle flag changes without a flip. A sample above T_L takes
+precedence over one below T_S.
 
 While the throttle flag is set, a node whose own temperature code is above
 T_L limits its NI's injection to the floor with a token counter. The counter
@@ -732,8 +766,10 @@ stopped.
 
 All registers are 32 bits wide. Fields not listed read as zero and ignore
 writes. The controller registers (0x020 to 0x03C) are active in the root node
-of a THERMAL_EN = 1 build. Elsewhere they read as zero and writes to them are
-accepted and ignored. A C header with the same map is in ``include``.
+of a THERMAL_EN = 1 build. Elsewhere they read as zero, and every write to
+them completes without PSLVERR and is ignored, refusable values included. A
+write with a PSTRB bit low still raises PSLVERR. A C header with the same map
+is in ``include``.
 
 .. table:: Register map
 
@@ -767,13 +803,18 @@ The following writes are refused with PSLVERR and leave the register
 unchanged: THRESH with T_S ≥ T_L, SAMPLE_PERIOD of zero, and THROTTLE_FLOOR of
 zero.
 
-CTRL_STATUS.drain stall is set with the DRAIN_STALL event and cleared by the
-next sample below T_S.
+CTRL_STATUS.drain stall is set by the sample that raises DRAIN_STALL and
+cleared by the next sample below T_S.
 
-The interrupt output ``irq_o`` is high while any bit is set in both
-IRQ_STATUS and IRQ_ENABLE. RUNT, LONG and DEST are set by ingress errors,
-THROTTLE when the received throttle flag rises, and DRAIN_STALL by the root's
-controller.
+The interrupt output ``irq_o`` is high while any bit is set in both IRQ_STATUS
+and IRQ_ENABLE. RUNT, LONG and DEST are set by ingress errors, THROTTLE when
+the received throttle flag rises, and DRAIN_STALL by the root's controller.
+Each status bit and error counter takes its event at the end of the event's
+cycle. For an ingress error this is the cycle after the beat that shows the
+error is accepted (the first beat of a runt or of a packet with a bad
+destination, the eighth beat of an over-long packet). For THROTTLE it is the
+first cycle in which STATE.throttle is set after a cycle in which it was
+clear, and for DRAIN_STALL the cycle after the sample.
 
 10.1 Simultaneous events
 ------------------------
