@@ -2,7 +2,10 @@
 # Makefile : Sternway-NoC build, lint, test and implementation targets
 # ============================================================================
 
+# A pipe fails when any of its commands fails, so that a recipe piped into
+# tee keeps the status of the command before it
 SHELL        := /bin/bash
+.SHELLFLAGS  := -o pipefail -c
 ROOT         := $(abspath .)
 BUILD        ?= $(ROOT)/build
 NODE_FILES   := rtl/sw_node.f
@@ -173,13 +176,27 @@ formal:
 # ----------------------------------------------------------------------------
 # Synthesis and timing of the full-size node
 # ----------------------------------------------------------------------------
+# $(call synth_sdc_check,TARGET,LOG): fails on a constraint that the log
+# reports as not applied, and on a log that cannot be read
+define synth_sdc_check
+@if grep -E '$(SYNTH_SDC_REFUSED)' $(2); then \
+  echo "$(1): a constraint was not applied"; exit 1; \
+elif [ $$? -ne 1 ]; then echo "$(1): cannot read $(2)"; exit 1; fi
+endef
+
+# The sensor code is timed by its maximum delay alone, so its worst path is
+# reported as a group of its own
+NODE_GROUPS := sensor code to synchronizers||temp_code_i*|
+NODE_MACROS := 0
+
 synth:
 	@mkdir -p $(BUILD)/synth
-	$(SYNTH_RUN) sw_node $(NODE_FILES) syn/sw_node.sdc $(BUILD)/synth/sw_node $(ASAP7_SS_LIBS) \
+	SYNTH_PATH_GROUPS='$(NODE_GROUPS)' \
+	  $(SYNTH_RUN) sw_node $(NODE_FILES) syn/sw_node.sdc $(BUILD)/synth/sw_node $(ASAP7_SS_LIBS) \
 	  > $(BUILD)/synth/sw_node.log 2>&1 || { tail -20 $(BUILD)/synth/sw_node.log; exit 1; }
-	@if grep -E '$(SYNTH_SDC_REFUSED)' $(BUILD)/synth/sw_node.log; then \
-	  echo "synth: a constraint was not applied"; exit 1; fi
-	$(SYNTH_SUMMARY) $(BUILD)/synth/sw_node | tee $(BUILD)/synth/summary.txt
+	$(call synth_sdc_check,synth,$(BUILD)/synth/sw_node.log)
+	$(SYNTH_SUMMARY) --macros $(NODE_MACROS) --groups $(BUILD)/synth/sw_node \
+	  | tee $(BUILD)/synth/summary.txt
 
 # The network interface at its default parameters, with the twelve
 # register-file macros of its data buffers taken from their liberty
@@ -191,29 +208,29 @@ synth-axi:
 	$(SYNTH_RUN) sw_axi_ni $(AXI_NI_FILES) $(AXI_NI_SDC) $(BUILD)/synth/sw_axi_ni \
 	  $(call synth_libs,$(ASAP7_SS_LIBS),$(ASAP7_RF_LIB)) \
 	  > $(BUILD)/synth/sw_axi_ni.log 2>&1 || { tail -20 $(BUILD)/synth/sw_axi_ni.log; exit 1; }
-	@if grep -E '$(SYNTH_SDC_REFUSED)' $(BUILD)/synth/sw_axi_ni.log; then \
-	  echo "synth-axi: a constraint was not applied"; exit 1; fi
+	$(call synth_sdc_check,synth-axi,$(BUILD)/synth/sw_axi_ni.log)
 	$(SYNTH_SUMMARY) --macros $(AXI_NI_MACROS) $(BUILD)/synth/sw_axi_ni \
 	  | tee $(BUILD)/synth/axi_ni_summary.txt
 
 # One half of the link controller, with the cycle budget across the bond
-HBL_SDC := syn/sw_hbl.sdc
+HBL_SDC    := syn/sw_hbl.sdc
+HBL_MACROS := 0
 
 synth-hbl:
 	@mkdir -p $(BUILD)/synth
 	$(SYNTH_RUN) sw_hbl $(HBL_FILES) $(HBL_SDC) $(BUILD)/synth/sw_hbl $(ASAP7_SS_LIBS) \
 	  > $(BUILD)/synth/sw_hbl.log 2>&1 || { tail -20 $(BUILD)/synth/sw_hbl.log; exit 1; }
-	@if grep -E '$(SYNTH_SDC_REFUSED)' $(BUILD)/synth/sw_hbl.log; then \
-	  echo "synth-hbl: a constraint was not applied"; exit 1; fi
-	$(SYNTH_SUMMARY) $(BUILD)/synth/sw_hbl | tee $(BUILD)/synth/hbl_summary.txt
+	$(call synth_sdc_check,synth-hbl,$(BUILD)/synth/sw_hbl.log)
+	$(SYNTH_SUMMARY) --macros $(HBL_MACROS) $(BUILD)/synth/sw_hbl | tee $(BUILD)/synth/hbl_summary.txt
 
 # Two halves joined at the bond, with the node's output unit, input unit and
 # sideband logic on each side, so that the paths across the bond are timed
 # whole. The file list is the half's with the node units and the pair added.
-HBL_PAIR_UNITS := rtl/sw_ram_2p.sv rtl/sw_class_buf.sv rtl/sw_send_rule.sv \
+HBL_PAIR_UNITS  := rtl/sw_ram_2p.sv rtl/sw_class_buf.sv rtl/sw_send_rule.sv \
   rtl/sw_input_unit.sv rtl/sw_output_unit.sv rtl/sw_sideband.sv
-HBL_PAIR_FILES := $(BUILD)/synth/sw_hbl_pair.f
-HBL_PAIR_SDC   := syn/sw_hbl_pair.sdc
+HBL_PAIR_FILES  := $(BUILD)/synth/sw_hbl_pair.f
+HBL_PAIR_SDC    := syn/sw_hbl_pair.sdc
+HBL_PAIR_MACROS := 0
 
 # Path groups of the pair report, as NAME|FROM|THROUGH|TO, from the node's link
 # register through both halves to the node's registers
@@ -237,9 +254,9 @@ synth-hbl-pair:
 	  $(SYNTH_RUN) sw_hbl_pair $(HBL_PAIR_FILES) $(HBL_PAIR_SDC) $(BUILD)/synth/sw_hbl_pair \
 	  $(ASAP7_SS_LIBS) > $(BUILD)/synth/sw_hbl_pair.log 2>&1 \
 	  || { tail -20 $(BUILD)/synth/sw_hbl_pair.log; exit 1; }
-	@if grep -E '$(SYNTH_SDC_REFUSED)' $(BUILD)/synth/sw_hbl_pair.log; then \
-	  echo "synth-hbl-pair: a constraint was not applied"; exit 1; fi
-	$(SYNTH_SUMMARY) --groups $(BUILD)/synth/sw_hbl_pair | tee $(BUILD)/synth/hbl_pair_summary.txt
+	$(call synth_sdc_check,synth-hbl-pair,$(BUILD)/synth/sw_hbl_pair.log)
+	$(SYNTH_SUMMARY) --macros $(HBL_PAIR_MACROS) --groups $(BUILD)/synth/sw_hbl_pair \
+	  | tee $(BUILD)/synth/hbl_pair_summary.txt
 
 # ----------------------------------------------------------------------------
 # Layout, equivalence and gate-level simulation (outside CI)
