@@ -10,6 +10,9 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+NUMBER = r"-?\d+(?:\.\d+)?"
+# Timing gives a slack of this size or more, in ps, where no path is timed
+UNTIMED = 1e20
 
 
 class ReportError(Exception):
@@ -30,10 +33,16 @@ def field(text, pattern, path):
 
 
 def metric(path, key):
-    metrics = json.loads(read_file(path))
+    try:
+        metrics = json.loads(read_file(path))
+    except json.JSONDecodeError as error:
+        raise ReportError(f"cannot parse {path}: {error}")
     if key not in metrics:
         raise ReportError(f"no metric {key} in {path}")
-    return metrics[key]
+    value = metrics[key]
+    if isinstance(value, bool) or not isinstance(value, (int, float)):
+        raise ReportError(f"metric {key} in {path} is not a number: {value!r}")
+    return value
 
 
 def drc_count(path):
@@ -51,18 +60,21 @@ def unit_figures(build, unit):
 
     figures = {
         "cells": int(field(text, r"^cells (\d+)$", unit_report)),
-        "area": float(field(text, r"^area ([-\d.]+)$", unit_report)),
-        "utilization": float(field(text, r"^utilization ([-\d.]+)$", unit_report)),
+        "area": float(field(text, rf"^area ({NUMBER})$", unit_report)),
+        "utilization": float(field(text, rf"^utilization ({NUMBER})$", unit_report)),
         "routed": field(text, r"^routed (\d)$", unit_report) == "1",
         "drc": max(drc_count(reports / "5_route_drc.rpt"),
                    metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")),
     }
-    # A slack printed as -0.0 is negative by less than the printed digit
+    # A slack printed as -0.0 is negative by less than the printed digit. A
+    # corner where no path was timed has no slack to pass on.
     for corner in CORNERS:
         for check in CHECKS:
-            pattern = rf"^slack {check}\s+{corner}\s+([-\d.]+|INF|-INF)$"
+            pattern = rf"^slack {check}\s+{corner}\s+(\S+)$"
             value = field(text, pattern, unit_report)
-            figures[f"{check}_{corner}"] = float(value.replace("INF", "inf"))
+            if not re.fullmatch(NUMBER, value) or abs(float(value)) >= UNTIMED:
+                raise ReportError(f"{check} slack '{value}' at {corner} in {unit_report}")
+            figures[f"{check}_{corner}"] = float(value)
             figures[f"{check}_{corner}_negative"] = value.startswith("-")
 
     # The per-corner figures must agree with the flow's own worst slack
