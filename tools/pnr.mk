@@ -34,6 +34,28 @@ cd $(3) && gatesyn --top $(1) \
 endef
 
 # ----------------------------------------------------------------------------
+# Logic between units: $(call pnr_top_synth,TOP,OUT_DIR,SOURCE_DIR,SOURCE_ARGS,UNIT_MODULES,SDCS,LIBS)
+# ----------------------------------------------------------------------------
+# The unit modules stay black boxes, which the netlist names with their
+# parameters. They are removed for the timer, which takes no parameters on a
+# gate netlist. The layout makefile checks that every unit instance is at the
+# parameters of its layout.
+define pnr_top_synth
+cd $(3) && gatesyn --top $(1) \
+  $(foreach lib,$(7),--lib $(lib)) \
+  $(foreach cell,$(PNR_DONT_USE),--dont-use '$(cell)') \
+  $(foreach module,$(5),--blackbox $(module)) \
+  $(foreach sdc,$(6),--sdc $(sdc)) --same-polarity --threads $(NUM_CORES) \
+  -o $(2)/$(1)_boxed.v $(4) > $(2)/synth.log 2>&1 \
+  || { tail -20 $(2)/synth.log; exit 1; }
+sed -E 's/^( *)($(subst $(pnr_space),|,$(strip $(5)))) #\(.*\) /\1\2 /' \
+  $(2)/$(1)_boxed.v > $(2)/$(1).v
+endef
+
+# Timing of the assembled units: $(PNR_TIMING) SCRIPT
+PNR_TIMING = $(PNR_LAYOUT_EXE) -exit
+
+# ----------------------------------------------------------------------------
 # Equivalence: $(call pnr_equiv,TOP,EQ_DIR,NETLIST,STAGES,SOURCE_DIR,SOURCE_ARGS)
 # ----------------------------------------------------------------------------
 # The checker refuses inputs in its working folder, so they are copied one
