@@ -20,7 +20,7 @@ PARAMS_vert2          := -GSB_VERT_LEVELS=2
 include tools/flow.mk
 include syn/asap7.mk
 
-.PHONY: all ci lint elab test test-unit test-axi test-node test-hbl perf coverage formal synth synth-axi synth-hbl synth-hbl-pair pnr pnr-axi pnr-hbl gls model mutants mutants-ci clean help
+.PHONY: all ci lint elab test test-unit test-axi test-node test-hbl perf coverage formal synth synth-axi synth-hbl synth-hbl-pair pnr pnr-axi pnr-hbl pnr-top gls model mutants mutants-ci clean help
 
 all: lint test elab
 
@@ -37,9 +37,11 @@ help:
 	@echo "make synth-axi synthesis and timing of the AXI5 network interface"
 	@echo "make synth-hbl synthesis and timing of one link controller half"
 	@echo "make synth-hbl-pair synthesis and timing of a pair of halves between node units"
-	@echo "make pnr      layout unit by unit of the node and the AXI5 NI, summary and equivalence"
+	@echo "make pnr      layout unit by unit of the node and the AXI5 NI, summary, equivalence and"
+	@echo "              timing of the assembled units"
 	@echo "make pnr-axi  the same for the AXI5 network interface alone"
 	@echo "make pnr-hbl  the same for one link controller half"
+	@echo "make pnr-top  timing of the node and the AXI5 NI assembled from their routed units"
 	@echo "make gls      gate-level tests and resets from X of the node and AXI5 NI netlists"
 	@echo "make model    Murphi models of the drain barrier, AXI5 NI ordering and link replay"
 	@echo "make mutants  planted-fault runs of the units whose tests pass"
@@ -252,6 +254,9 @@ pnr-axi:
 
 pnr-hbl:
 	$(MAKE) -C syn/pnr hbl
+
+pnr-top:
+	$(MAKE) -C syn/pnr top
 
 gls:
 	$(MAKE) -C dv/gls

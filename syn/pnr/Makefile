@@ -14,8 +14,11 @@ include $(ROOT)/syn/asap7.mk
 # ----------------------------------------------------------------------------
 # Units
 # ----------------------------------------------------------------------------
-UNITS     ?= input_unit output_unit xbar ni regulation route_unit vc_alloc sw_alloc
-AXI_UNITS ?= axi_rd_path axi_wr_path axi_cpl axi_port axi_regs
+NODE_UNIT_LIST := input_unit output_unit xbar ni regulation route_unit vc_alloc sw_alloc
+AXI_UNIT_LIST  := axi_rd_path axi_wr_path axi_cpl axi_port axi_regs
+
+UNITS     ?= $(NODE_UNIT_LIST)
+AXI_UNITS ?= $(AXI_UNIT_LIST)
 HBL_UNITS ?= hbl
 
 TOP_input_unit  := sw_input_unit
@@ -35,9 +38,9 @@ TOP_axi_regs    := sw_axi_regs
 
 TOP_hbl         := sw_hbl
 
-$(foreach unit,$(UNITS) $(AXI_UNITS) $(HBL_UNITS),$(if $(TOP_$(unit)),,$(error unknown unit $(unit))))
-$(foreach unit,$(UNITS),$(eval GROUP_$(unit) := node))
-$(foreach unit,$(AXI_UNITS),$(eval GROUP_$(unit) := axi))
+$(foreach unit,$(NODE_UNIT_LIST) $(AXI_UNIT_LIST) $(UNITS) $(AXI_UNITS) $(HBL_UNITS),$(if $(TOP_$(unit)),,$(error unknown unit $(unit))))
+$(foreach unit,$(NODE_UNIT_LIST),$(eval GROUP_$(unit) := node))
+$(foreach unit,$(AXI_UNIT_LIST),$(eval GROUP_$(unit) := axi))
 $(foreach unit,$(HBL_UNITS),$(eval GROUP_$(unit) := hbl))
 
 # ----------------------------------------------------------------------------
@@ -85,18 +88,18 @@ results_dir = $(PNR_BUILD)/$(1)/results/asap7/$(1)/base
 # ----------------------------------------------------------------------------
 # Targets
 # ----------------------------------------------------------------------------
-.PHONY: all summary axi hbl clean
+.PHONY: all summary axi hbl top top-node top-axi clean FORCE
 .SECONDARY:
 .SECONDEXPANSION:
 
-all: summary
+all: summary top
 
 summary: $(foreach unit,$(UNITS) $(AXI_UNITS) $(HBL_UNITS),$(PNR_BUILD)/$(unit)/equiv.done)
 	set -o pipefail; python3 $(PNR_DIR)/summary.py $(PNR_BUILD) $(UNITS) $(AXI_UNITS) $(HBL_UNITS) \
 	  | tee $(PNR_BUILD)/summary.txt
 
 # The AXI5 network interface alone
-axi: $(foreach unit,$(AXI_UNITS),$(PNR_BUILD)/$(unit)/equiv.done)
+axi: $(foreach unit,$(AXI_UNITS),$(PNR_BUILD)/$(unit)/equiv.done) top-axi
 	set -o pipefail; python3 $(PNR_DIR)/summary.py $(PNR_BUILD) $(AXI_UNITS) \
 	  | tee $(PNR_BUILD)/axi_summary.txt
 
@@ -145,6 +148,85 @@ $(PNR_BUILD)/%/equiv.done: $(PNR_BUILD)/%/layout.done
 	$(call pnr_equiv,$(TOP_$*),$(PNR_BUILD)/$*/equiv,$(call results_dir,$*)/6_final.v,$(PNR_BUILD)/$*/synth/stages,$(unit_sources),$(unit_args))
 	cp $(PNR_BUILD)/$*/equiv/result.txt $(PNR_BUILD)/$*/equivalence.txt
 	cp $(PNR_BUILD)/$*/equiv/boxes.txt $(PNR_BUILD)/$*/equivalence_boxes.txt
+	touch $@
+
+# ----------------------------------------------------------------------------
+# Timing of the assembled units
+# ----------------------------------------------------------------------------
+# The node and the AXI5 network interface are timed from their routed unit
+# netlists and parasitics, with the block's own constraints, at both corners.
+# UNIT_BUILD names another build whose unit layouts are to be timed.
+UNIT_BUILD       ?= $(PNR_BUILD)
+TOP_CORNERS      := WC BC
+TOP_DESIGN_node  := sw_node
+TOP_DESIGN_axi   := sw_axi_ni
+TOP_SDC_node     := $(ROOT)/syn/sw_node.sdc
+TOP_SDC_axi      := $(ROOT)/syn/sw_axi_ni.sdc
+TOP_UNITS_node   := $(NODE_UNIT_LIST)
+TOP_UNITS_axi    := $(AXI_UNIT_LIST)
+TOP_LIBS_WC      := $(ASAP7_SS_LIBS)
+TOP_LIBS_BC      := $(ASAP7_FF_LIBS)
+
+# Wires between units have no layout. Each net between units is given a
+# lumped load of 25 fF, about 145 um of signal wire at the platform's
+# 0.173 fF/um, which is half the side of either block's area.
+TOP_WIRE_LOAD    ?= 25
+TOP_WIRE_SDC     := $(PNR_DIR)/sw_top_wires.sdc
+
+top_unit_results  = $(UNIT_BUILD)/$(1)/results/asap7/$(1)/base
+top_unit_modules  = $(foreach unit,$(TOP_UNITS_$(1)),$(TOP_$(unit)))
+top_unit_args     = $(foreach unit,$(TOP_UNITS_$(1)),$(unit) $(TOP_$(unit)) \
+                      $(call top_unit_results,$(unit))/6_final.v \
+                      $(call top_unit_results,$(unit))/6_final.spef)
+
+top: top-node top-axi
+top-node: $(PNR_BUILD)/top_node/summary.done
+top-axi: $(PNR_BUILD)/top_axi/summary.done
+
+# The wire load in use is kept in a file that changes with it, so that a new
+# value rebuilds the netlists and their timing.
+TOP_WIRE_STAMP := $(PNR_BUILD)/top_wire_load.txt
+$(TOP_WIRE_STAMP): FORCE
+	@mkdir -p $(@D)
+	@if [ "$$(cat $@ 2>/dev/null)" != "$(TOP_WIRE_LOAD)" ]; then echo $(TOP_WIRE_LOAD) > $@; fi
+
+# Logic between units, with the units as black boxes
+# The parameters of each unit instance are compared with those at which the
+# unit was laid out, its defaults.
+$(PNR_BUILD)/top_%/netlist.done: $$(SOURCE_DIR_$$*)/copy.done $$(TOP_SDC_$$*) $(TOP_WIRE_SDC) \
+                                 $(TOP_WIRE_STAMP) $(PNR_DIR)/unit_params.py
+	rm -rf $(@D) && mkdir -p $(@D)
+	export TOP_WIRE_LOAD=$(TOP_WIRE_LOAD) TOP_UNIT_MODULES="$(call top_unit_modules,$*)" && \
+	  $(call pnr_top_synth,$(TOP_DESIGN_$*),$(@D),$(SOURCE_DIR_$*),-f $(FILE_LIST_$*),$(call top_unit_modules,$*),$(TOP_SDC_$*) $(TOP_WIRE_SDC),$(ASAP7_SS_LIBS) $(MACRO_LIBS_$*))
+	cd $(SOURCE_DIR_$*) && slang -q --ignore-unknown-modules -f $(FILE_LIST_$*) --top $(TOP_DESIGN_$*) \
+	  --ast-json $(@D)/top_ast.json
+	cd $(SOURCE_DIR_$*) && slang -q --ignore-unknown-modules -f $(FILE_LIST_$*) \
+	  $(foreach module,$(call top_unit_modules,$*),--top $(module)) --ast-json $(@D)/unit_ast.json
+	set -o pipefail; python3 $(PNR_DIR)/unit_params.py $(@D)/top_ast.json $(@D)/unit_ast.json \
+	  $(TOP_DESIGN_$*) $(call top_unit_modules,$*) > $(@D)/parameters.txt
+	touch $@
+
+# One corner
+define top_corner_rule
+$(PNR_BUILD)/top_%/$(1).done: $(PNR_BUILD)/top_%/netlist.done $(PNR_DIR)/top_timing.tcl \
+                              $(TOP_WIRE_SDC) $(TOP_WIRE_STAMP) \
+                              $$$$(foreach unit,$$$$(TOP_UNITS_$$$$*),$$(UNIT_BUILD)/$$$$(unit)/layout.done)
+	TOP_DESIGN=$$(TOP_DESIGN_$$*) TOP_NETLIST=$$(@D)/$$(TOP_DESIGN_$$*).v \
+	  TOP_SDC=$$(TOP_SDC_$$*) TOP_WIRE_SDC=$$(TOP_WIRE_SDC) TOP_CORNER=$(1) \
+	  TOP_WIRE_LOAD=$$(TOP_WIRE_LOAD) TOP_UNIT_MODULES="$$(call top_unit_modules,$$*)" \
+	  TOP_LIBS="$$(TOP_LIBS_$(1)) $$(MACRO_LIBS_$$*)" TOP_UNITS="$$(call top_unit_args,$$*)" \
+	  TOP_REPORT=$$(@D)/$(1).txt $$(PNR_TIMING) $(PNR_DIR)/top_timing.tcl > $$(@D)/$(1).log 2>&1 \
+	  || { tail -20 $$(@D)/$(1).log; exit 1; }
+	grep -q '^end$$$$' $$(@D)/$(1).txt
+	touch $$@
+endef
+$(foreach corner,$(TOP_CORNERS),$(eval $(call top_corner_rule,$(corner))))
+
+# Summary of both corners, which fails on any negative slack between units
+$(PNR_BUILD)/top_%/summary.done: $$(foreach corner,$(TOP_CORNERS),$(PNR_BUILD)/top_%/$$(corner).done) \
+                                 $(PNR_DIR)/top_summary.py
+	set -o pipefail; python3 $(PNR_DIR)/top_summary.py $(@D) $(UNIT_BUILD) $(TOP_CORNERS) \
+	  | tee $(@D)/summary.txt
 	touch $@
 
 clean:
