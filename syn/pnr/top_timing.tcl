@@ -78,14 +78,21 @@ proc group_of {pin_name} {
 # Units that a path passes, in order, each named once per visit. They are
 # read from the path's report, because the points of a path object are not
 # readable once a large search has run.
-proc path_units {start_name options} {
+proc path_units {start_name options keep_file} {
   global report
   set file [file rootname $report].path
-  report_checks {*}$options -format full -no_line_splits > $file
+  report_checks {*}$options -format full -fields {capacitance slew fanout} -digits 1 \
+    -no_line_splits > $file
   set channel [open $file]
-  set lines [split [read $channel] "\n"]
+  set text [read $channel]
   close $channel
   file delete $file
+  if {$keep_file ne ""} {
+    set channel [open $keep_file a]
+    puts -nonewline $channel $text
+    close $channel
+  }
+  set lines [split $text "\n"]
 
   # The launch clock path is passed over up to the startpoint
   set started 0
@@ -211,7 +218,10 @@ proc path_options {start_name end_name from_group delay} {
   return $options
 }
 
-# Path objects last only until the next search, so their names are kept
+# Path objects last only until the next search, so their names are kept.
+# The worst path of each pair is reported in full.
+set pairs_file [file rootname $report].pairs
+close [open $pairs_file w]
 set path_limit 1000000
 set all_ends {}
 foreach check {setup hold} delay {max min} {
@@ -241,7 +251,7 @@ foreach check {setup hold} delay {max min} {
     foreach to_group [lsort [array names worst]] {
       lassign $worst($to_group) slack start_name end_name
       set units [path_units $start_name \
-                   [path_options $start_name $end_name $from_group $delay]]
+                   [path_options $start_name $end_name $from_group $delay] $pairs_file]
       puts $out [format "pair %s %s %s %.1f %s %s %s" $check $from_group $to_group $slack \
                    $start_name $end_name $units]
     }
@@ -265,9 +275,7 @@ foreach check {setup hold} delay {max min} {
     incr rank
     set options [path_options $start_name $end_name $from_group $delay]
     puts $out [format "path %s %d %.1f %s %s %s %s %s" $check $rank $slack $from_group \
-                 $to_group $start_name $end_name [path_units $start_name $options]]
-    report_checks {*}$options -format full_clock -fields {capacitance slew fanout} \
-      -digits 1 -no_line_splits >> $paths_file
+                 $to_group $start_name $end_name [path_units $start_name $options $paths_file]]
   }
 }
 
