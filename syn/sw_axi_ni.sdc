@@ -9,7 +9,12 @@
 # ----------------------------------------------------------------------------
 set period        3125
 create_clock -name clk -period $period [get_ports clk_i]
-set_clock_uncertainty 100 [get_clocks clk]
+
+# Setup keeps a margin for jitter and skew. Hold compares launch and capture
+# on the same edge, and once the trees are built the skew is in the
+# propagated clock, so hold keeps the small margin of the unit constraints.
+set_clock_uncertainty -setup 100 [get_clocks clk]
+set_clock_uncertainty -hold  20  [get_clocks clk]
 
 # ----------------------------------------------------------------------------
 # Port budgets

@@ -170,4 +170,6 @@ foreach port [concat [all_inputs] [all_outputs]] {
 # ----------------------------------------------------------------------------
 # Drive and load
 # ----------------------------------------------------------------------------
-set_load 2.0 [all_outputs]
+# An output drives a wire to another unit, which the timing of the assembled
+# block takes as a lumped 25 fF, so the unit is laid out against that load.
+set_load 25.0 [all_outputs]

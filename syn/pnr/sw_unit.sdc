@@ -69,4 +69,6 @@ if {[llength $space_ports] > 0} {
 # ----------------------------------------------------------------------------
 # Drive and load
 # ----------------------------------------------------------------------------
-set_load 2.0 [all_outputs]
+# An output drives a wire to another unit, which the timing of the assembled
+# block takes as a lumped 25 fF, so the unit is laid out against that load.
+set_load 25.0 [all_outputs]
