@@ -213,17 +213,16 @@ module sw_hbl_lane_test
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
-  function automatic logic counts_in_limit();
-    counts_in_limit = 1'b1;
-    for (int k = 0; k < PHYS_LANES; k++) begin
-      counts_in_limit &= count_q[k] <= err_limit;
-    end
-  endfunction
-
   `SW_ASSERT_KNOWN(a_starts_known, {tx_start_i, rx_start_i})
   `SW_ASSERT(a_pattern_only_when_busy, !tx_busy_o |-> tx_pattern_o == '0)
-  `SW_ASSERT(a_counts_stop_at_limit, $stable(lane_err_limit_i) && rx_busy_q |-> counts_in_limit())
   `SW_ASSERT(a_done_after_count, rx_done_o |-> $past(counted_q, 2))
+
+  // A limit lowered during a window can leave a count above it, so the check
+  // is that no count grows once it is at or above the limit in use
+  for (genvar k = 0; k < PHYS_LANES; k++) begin : g_check_lane
+    `SW_ASSERT(a_count_held_at_limit,
+               rx_busy_q && !rx_start_i && count_q[k] >= err_limit |=> count_q[k] == $past(count_q[k]))
+  end
 
 `ifndef SYNTHESIS
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_check_group

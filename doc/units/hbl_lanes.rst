@@ -190,7 +190,8 @@ left out of synthesis and lint builds that define SYNTHESIS.
    a_rx_skips_failed         lane_map    No logical lane is read from a failed position (simulation)
    a_starts_known            lane_test   tx_start_i and rx_start_i known
    a_pattern_only_when_busy  lane_test   Pattern lanes low outside a window
-   a_counts_stop_at_limit    lane_test   No count exceeds a steady limit during a window
+   a_count_held_at_limit     lane_test   In a window, a count at or above the limit in use stays
+                                         the same in the next cycle (one per lane)
    a_done_after_count        lane_test   rx_done_o two cycles after the failed lanes were registered
    a_unrepairable_not_ok     lane_test   A group with more than two failed lanes clears map ok
                                          (simulation)
@@ -246,6 +247,10 @@ The tests are listed below and run with ``make -C dv/unit test UNIT=hbllane``.
    test_hbllane_limit_and_length   Lanes with exactly the limit, one more or one fewer errors, at
                                    windows of 64, 200, 37, 2, 1 and 16 cycles and limits of 8, 1, 3,
                                    1, 1, 255 and 0, which acts as one
+   test_hbllane_limit_lowered      LANE_ERR_LIMIT of 20 lowered to 3 at pattern cycle 512: a lane
+                                   with five errors before the write is failed, a lane with three
+                                   errors before it and three after stays at three and is failed,
+                                   and a lane with two errors passes. No assertion fails.
    test_hbllane_reset_mid_window   Reset half way through a window clears the pattern, failed lanes
                                    and map. A window started in the first cycle out of reset is whole.
    test_hbllane_sideband           3,000 cycles of random links with copies differing in the partial,
@@ -267,9 +272,12 @@ the C++ build.
    ==========  =====  ================  ================
    Run         Cases  Default           Verilator
    ==========  =====  ================  ================
-   hbllane     8      pass, 40 s        pass, 124 s
-   hbllane_s2  8      pass, 38 s        pass, 121 s
+   hbllane     9      pass, 44 s        not run
+   hbllane_s2  9      pass, 47 s        not run
    ==========  =====  ================  ================
+
+The Verilator runs (124 s and 121 s) were made before test_hbllane_limit_lowered
+was added, with the eight other cases, and were not repeated.
 
 In both runs the fewest errors on a stuck, open or bridged lane in a window
 of 1,024 cycles were 259 (bridges about 260, stuck and open lanes about 500),

@@ -245,32 +245,45 @@ async def reset_all(dut, cycles=4):
     await start_clock_and_reset(dut, cycles)
 
 
-def expected_outcome(sent, received, limit, disable):
-    """Failed mask, map groups and map ok from the error counts of one window."""
+def expected_outcome(sent, received, limits, disable):
+    """Failed mask, map groups and map ok from the error counts of one window.
+
+    limits[t] is the LANE_ERR_LIMIT in use when pattern cycle t is checked.
+    A count grows only while it is below the limit in use, and the lane is
+    failed when its count has reached the limit in use at the window's end.
+    """
     counts = [0] * PHYS_LANES
-    for tx_word, rx_word in zip(sent, received):
+    # A limit of zero acts as one
+    limits = [max(limit, 1) for limit in limits]
+    for tx_word, rx_word, limit in zip(sent, received, limits):
         diff = tx_word ^ rx_word
         while diff:
             low = diff & -diff
             lane = low.bit_length() - 1
-            counts[lane] += 1
+            if counts[lane] < limit:
+                counts[lane] += 1
             diff ^= low
     failed = disable
-    # A limit of zero acts as one
-    limit = max(limit, 1)
     for lane in range(PHYS_LANES):
-        if counts[lane] >= limit:
+        if counts[lane] >= limits[-1]:
             failed |= 1 << lane
     groups = groups_of_mask(failed)
     ok = all(len(g) <= 2 for g in groups)
     return failed, groups, ok, counts
 
 
-async def run_training(dut, result, label, faults, train_len=TRAIN_LEN, limit=LANE_ERR_LIMIT, disable=0):
+async def run_training(
+    dut, result, label, faults, train_len=TRAIN_LEN, limit=LANE_ERR_LIMIT, disable=0, limit_writes=None
+):
     """One pattern window through the bond model, checked cycle by cycle.
 
-    Returns the failed mask that the unit reports.
+    limit_writes maps a pattern cycle to a LANE_ERR_LIMIT driven from the
+    cycle in which that pattern cycle is checked. Returns the failed mask that
+    the unit reports.
     """
+    limit_writes = limit_writes or {}
+    limits = []
+    limit_now = limit
     await after_edge()
     dut.train_len_i.value = train_len
     dut.lane_err_limit_i.value = limit
@@ -288,6 +301,12 @@ async def run_training(dut, result, label, faults, train_len=TRAIN_LEN, limit=LA
             await after_edge()
         dut.tx_start_i.value = int(cycle == 0)
         dut.rx_start_i.value = int(cycle == 1)
+        # Pattern cycle t is checked in cycle t + 1
+        if cycle - 1 in limit_writes:
+            limit_now = limit_writes[cycle - 1]
+            dut.lane_err_limit_i.value = limit_now
+        if 1 <= cycle <= train_len:
+            limits.append(limit_now)
         await settle()
         pattern = read_int(dut.tx_pattern_o)
         busy = read_int(dut.tx_busy_o)
@@ -323,7 +342,7 @@ async def run_training(dut, result, label, faults, train_len=TRAIN_LEN, limit=LA
         % (label, done_cycle, expected_done, window_start, train_len),
     )
 
-    failed, groups, ok, counts = expected_outcome(sent, received, limit, disable)
+    failed, groups, ok, counts = expected_outcome(sent, received, limits, disable)
     await settle()
     seen_failed = read_int(dut.failed_o)
     seen_ok = read_int(dut.rx_map_ok_o)
@@ -622,6 +641,32 @@ async def test_hbllane_limit_and_length(dut):
             if len(cycles) >= max(limit, 1):
                 expected |= 1 << lane
         result.check(failed == expected, "%s: marked %s" % (label, lanes_of(failed)[:12]))
+    result.finish()
+
+
+@cocotb.test()
+async def test_hbllane_limit_lowered(dut):
+    """A limit lowered in mid-window below a lane's count fails that lane."""
+    log = logging.getLogger("cocotb.hbllane")
+    result = Mismatches(log, "sw_hbl_lane_test limit lowered")
+    await reset_all(dut)
+
+    lane = 34 * 4 + 7
+    plan = {lane: {3, 20, 41, 77, 130}}
+    failed, counts = await run_training(
+        dut, result, "limit 20 then 3", ExactErrors(plan), limit=20, limit_writes={512: 3}
+    )
+    result.check(counts[lane] == 5, "limit 20 then 3: the model counted %d errors" % counts[lane])
+    result.check(failed == 1 << lane, "limit 20 then 3: marked %s, expected [%d]" % (lanes_of(failed), lane))
+
+    # The count stays put once at the lowered limit, and a lane below it passes
+    other = 34 * 9 + 30
+    plan = {lane: {5, 9, 100, 600, 700, 900}, other: {10, 11}}
+    failed, _ = await run_training(
+        dut, result, "limit 20 then 3, errors after", ExactErrors(plan), limit=20, limit_writes={512: 3}
+    )
+    result.check(failed == 1 << lane, "limit 20 then 3, errors after: marked %s" % lanes_of(failed))
+    dut.lane_err_limit_i.value = LANE_ERR_LIMIT
     result.finish()
 
 
