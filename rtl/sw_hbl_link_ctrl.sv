@@ -59,10 +59,10 @@ module sw_hbl_link_ctrl
   localparam int unsigned TIMER_W = TRAIN_LEN_W + 1;
   localparam logic [ATTEMPT_W-1:0] ATTEMPT_HALF = ATTEMPT_W'(2 ** (ATTEMPT_W - 1));
 
-  // Least step time-out in use: the pattern step lasts up to TRAIN_LEN + 94
-  // cycles and the map and ready steps up to 480 without errors
-  localparam int unsigned PATTERN_STEP_MARGIN = 100;
-  localparam int unsigned STEP_TIMEOUT_MIN = 500;
+  // Least step time-out in use: the pattern step lasts up to TRAIN_LEN + 110
+  // cycles and the map and ready steps up to 519 without errors
+  localparam int unsigned PATTERN_STEP_MARGIN = 120;
+  localparam int unsigned STEP_TIMEOUT_MIN = 530;
 
   // The peer's pattern is in the lane register PATTERN_LEAD + 1 cycles after
   // the last bit of its TRAIN was on the lanes, which the management channel

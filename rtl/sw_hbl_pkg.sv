@@ -132,8 +132,20 @@ package sw_hbl_pkg;
   localparam int unsigned MGMT_CRC_W = 16;
   localparam logic [MGMT_CRC_W-1:0] MGMT_CRC_POLY = 16'h1021;
   localparam logic [MGMT_CRC_W-1:0] MGMT_CRC_INIT = 16'hFFFF;
-  localparam int unsigned MGMT_SYNC_W = 16;
-  localparam logic [MGMT_SYNC_W-1:0] MGMT_SYNC = 16'hF9A8;
+
+  // Seventeen ones and a zero. No body holds more than 16 ones in a row, so
+  // this pattern marks the start of a message and nothing else.
+  localparam int unsigned MGMT_SYNC_W = 18;
+  localparam logic [MGMT_SYNC_W-1:0] MGMT_SYNC = 18'h3_FFFE;
+
+  // Body bits between framing zeros
+  localparam int unsigned MGMT_BLOCK = 16;
+
+  // The form field keeps a copy of one form at least five bits away from a
+  // good copy of the other, together with the kind
+  localparam int unsigned MSG_FORM_W = 4;
+  localparam logic [MSG_FORM_W-1:0] MSG_FORM_SHORT = 4'b0000;
+  localparam logic [MSG_FORM_W-1:0] MSG_FORM_LONG = 4'b1111;
 
   // TRAIN announces the pattern and is sent once per attempt. PATTERN
   // follows it until the pattern step ends.
@@ -154,14 +166,66 @@ package sw_hbl_pkg;
   } sw_hbl_msg_t;
 
   localparam int unsigned MSG_W = $bits(sw_hbl_msg_t);
-  localparam int unsigned MSG_HEAD_W = $bits(sw_hbl_msg_kind_e) + ATTEMPT_W;
+  localparam int unsigned MSG_KIND_W = $bits(sw_hbl_msg_kind_e);
+  localparam int unsigned MSG_HEAD_W = MSG_KIND_W + ATTEMPT_W;
 
-  // Bits covered by the CRC and bits on a lane, short and long form
-  localparam int unsigned MSG_SHORT_CHECK = MSG_HEAD_W + MGMT_CRC_W;
-  localparam int unsigned MSG_LONG_CHECK = MSG_W + MGMT_CRC_W;
-  localparam int unsigned MSG_SHORT_LEN = MGMT_SYNC_W + MSG_SHORT_CHECK;
-  localparam int unsigned MSG_LONG_LEN = MGMT_SYNC_W + MSG_LONG_CHECK;
+  // Body as sent: kind, form, attempt, then the map in the long form
+  localparam int unsigned MSG_SHORT_BODY = MSG_KIND_W + MSG_FORM_W + ATTEMPT_W;
+  localparam int unsigned MSG_LONG_BODY = MSG_SHORT_BODY + MAP_W;
+  localparam int unsigned MSG_SHORT_FRAMED = MSG_SHORT_BODY + (MSG_SHORT_BODY + MGMT_BLOCK - 1) / MGMT_BLOCK;
+  localparam int unsigned MSG_LONG_FRAMED = MSG_LONG_BODY + (MSG_LONG_BODY + MGMT_BLOCK - 1) / MGMT_BLOCK;
+
+  // Bits covered by the CRC check (framed body and CRC field) and bits on a
+  // lane, the final framing zero included
+  localparam int unsigned MSG_SHORT_CHECK = MSG_SHORT_FRAMED + MGMT_CRC_W;
+  localparam int unsigned MSG_LONG_CHECK = MSG_LONG_FRAMED + MGMT_CRC_W;
+  localparam int unsigned MSG_SHORT_LEN = MGMT_SYNC_W + MSG_SHORT_CHECK + 1;
+  localparam int unsigned MSG_LONG_LEN = MGMT_SYNC_W + MSG_LONG_CHECK + 1;
   localparam int unsigned MSG_LEN_W = $clog2(MSG_LONG_LEN + 1);
+
+  // Position of body bit j in a message, counted from the first bit sent
+  function automatic int unsigned msg_body_position(int unsigned j);
+    return MGMT_SYNC_W + j + j / MGMT_BLOCK;
+  endfunction
+
+  // Bits of a message that are the same in every copy of the form: the sync
+  // word, the form field and the framing zeros, the final zero excluded.
+  // Bit 0 is the last bit before the final zero.
+  function automatic logic [MSG_LONG_LEN-2:0] msg_fixed_mask(logic long_form);
+    int unsigned length;
+    int unsigned framed;
+    logic [MSG_LONG_LEN-2:0] mask;
+    length = long_form ? MSG_LONG_LEN : MSG_SHORT_LEN;
+    framed = long_form ? MSG_LONG_FRAMED : MSG_SHORT_FRAMED;
+    mask   = '0;
+    for (int unsigned i = 0; i < MGMT_SYNC_W; i++) begin
+      mask[length-2-i] = 1'b1;
+    end
+    for (int unsigned i = 0; i < MSG_FORM_W; i++) begin
+      mask[length-2-(MGMT_SYNC_W+MSG_KIND_W+i)] = 1'b1;
+    end
+    for (int unsigned f = 0; f < MSG_LONG_FRAMED; f++) begin
+      if (f < framed && (f % (MGMT_BLOCK + 1) == MGMT_BLOCK || f == framed - 1)) begin
+        mask[length-2-(MGMT_SYNC_W+f)] = 1'b1;
+      end
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [MSG_LONG_LEN-2:0] msg_fixed_value(logic long_form);
+    int unsigned length;
+    logic [MSG_LONG_LEN-2:0] value;
+    length = long_form ? MSG_LONG_LEN : MSG_SHORT_LEN;
+    value = '0;
+    for (int unsigned i = 0; i < MGMT_SYNC_W; i++) begin
+      value[length-2-i] = MGMT_SYNC[MGMT_SYNC_W-1-i];
+    end
+    for (int unsigned i = 0; i < MSG_FORM_W; i++) begin
+      value[length-2-MGMT_SYNC_W-MSG_KIND_W-i] = long_form ? MSG_FORM_LONG[MSG_FORM_W-1-i]
+                                                            : MSG_FORM_SHORT[MSG_FORM_W-1-i];
+    end
+    return value;
+  endfunction
 
   // Cycles from the last bit of TRAIN on the lanes to the first pattern cycle
   localparam int unsigned PATTERN_LEAD = 8;
