@@ -126,6 +126,11 @@ module sw_hbl_link_ctrl
   logic [RUN_W-1:0] run_q, run_d;
   logic trigger_q, trigger_d;
 
+  // Set out of reset and by a request that starts a training, cleared on
+  // becoming active and on giving up. A down half with the flag rejoins the
+  // peer's newer attempt, so requests on the two halves need not meet.
+  logic rejoin_q, rejoin_d;
+
   // Events
   logic retrain_q, retrain_d;
   logic fail_event_q, fail_event_d;
@@ -168,6 +173,7 @@ module sw_hbl_link_ctrl
 
   // Decisions of this cycle
   logic                   go_start;
+  logic                   request_start;
   logic [  ATTEMPT_W-1:0] start_attempt;
   logic                   start_aligned;
   logic                   new_training;
@@ -234,12 +240,14 @@ module sw_hbl_link_ctrl
     run_d           = run_q;
     receiving_d     = (state_q == LINK_ACTIVE) && (receiving_q || good_q);
     trigger_d       = 1'b0;
+    rejoin_d        = rejoin_q;
     retrain_d       = 1'b0;
     fail_event_d    = 1'b0;
     down_event_d    = 1'b0;
     changed_event_d = 1'b0;
 
     go_start        = 1'b0;
+    request_start   = 1'b0;
     start_attempt   = attempt_q + 1'b1;
     start_aligned   = 1'b0;
     new_training    = 1'b0;
@@ -331,9 +339,11 @@ module sw_hbl_link_ctrl
         new_training  = 1'b1;
       end
 
-      // A down half waits for its own software request. It notes newer
-      // attempt numbers meanwhile without announcing them, so that a stale
-      // message of the peer cannot stop its next attempt.
+      // A down half notes every newer attempt number and announces it at
+      // once in a new DOWN copy, so a peer training in that attempt goes
+      // down too. It leaves down on its own request, which starts the
+      // attempt after the newest seen, or with the rejoin flag on a newer
+      // TRAIN, which it joins like a training half.
       LINK_DOWN: begin
         if (msg_newer) begin
           attempt_d     = msg_i.attempt;
@@ -342,13 +352,25 @@ module sw_hbl_link_ctrl
           send_d        = 1'b1;
         end
         if (retrain_req_i) begin
-          go_start     = 1'b1;
-          new_training = 1'b1;
+          go_start      = 1'b1;
+          request_start = 1'b1;
+          new_training  = 1'b1;
+        end else if (rejoin_q && msg_newer && msg_i.kind == MSG_TRAIN) begin
+          go_start      = 1'b1;
+          start_attempt = msg_i.attempt;
+          start_aligned = 1'b1;
+          new_training  = 1'b1;
         end
       end
 
       default: begin
-        if (msg_valid_i && !msg_older && msg_i.kind == MSG_DOWN) begin
+        // A half with the rejoin flag answers a newer DOWN with the attempt
+        // after it, because the peer may have been asked to train as well and
+        // be down only until it reads this half's TRAIN
+        if (msg_newer && msg_i.kind == MSG_DOWN && rejoin_q) begin
+          go_start      = 1'b1;
+          start_attempt = msg_i.attempt + 1'b1;
+        end else if (msg_valid_i && !msg_older && msg_i.kind == MSG_DOWN) begin
           go_down      = 1'b1;
           down_attempt = msg_i.attempt;
         end else if (msg_newer) begin
@@ -369,10 +391,11 @@ module sw_hbl_link_ctrl
           // time out in its ready step, and the retries restart. Without one
           // the half fails a step and keeps its count.
           if (retrain_req_i || trigger_q) begin
-            go_start     = 1'b1;
-            new_training = 1'b1;
-            retries_d    = '0;
-            retrain_d    = 1'b1;
+            go_start      = 1'b1;
+            request_start = retrain_req_i;
+            new_training  = 1'b1;
+            retries_d     = '0;
+            retrain_d     = 1'b1;
           end else if (frame_timed_out) begin
             go_fail      = 1'b1;
             new_training = 1'b1;
@@ -446,6 +469,7 @@ module sw_hbl_link_ctrl
       if (retries_q >= cfg_i.train_retries) begin
         go_down      = 1'b1;
         down_attempt = fail_attempt;
+        rejoin_d     = 1'b0;
       end else begin
         retries_d     = retries_q + 1'b1;
         go_start      = 1'b1;
@@ -489,6 +513,7 @@ module sw_hbl_link_ctrl
       timer_d         = '0;
       train_cycles_d  = (train_count_q == '1) ? train_count_q : train_count_q + 1'b1;
       changed_event_d = changed_q;
+      rejoin_d        = 1'b0;
     end
 
     if (go_start) begin
@@ -512,12 +537,15 @@ module sw_hbl_link_ctrl
       if (new_training) begin
         train_count_d = 16'd1;
       end
+      if (request_start) begin
+        rejoin_d  = 1'b1;
+        retries_d = '0;
+      end
     end
 
     if (go_down) begin
       state_d      = LINK_DOWN;
       attempt_d    = down_attempt;
-      retries_d    = '0;
       kind_d       = MSG_DOWN;
       send_d       = 1'b1;
       lead_d       = '0;
@@ -582,6 +610,7 @@ module sw_hbl_link_ctrl
       win_errors_q    <= '0;
       run_q           <= '0;
       trigger_q       <= 1'b0;
+      rejoin_q        <= 1'b1;
       retrain_q       <= 1'b0;
       fail_event_q    <= 1'b0;
       down_event_q    <= 1'b0;
@@ -628,6 +657,7 @@ module sw_hbl_link_ctrl
       win_errors_q    <= win_errors_d;
       run_q           <= run_d;
       trigger_q       <= trigger_d;
+      rejoin_q        <= rejoin_d;
       retrain_q       <= retrain_d;
       fail_event_q    <= fail_event_d;
       down_event_q    <= down_event_d;
@@ -683,7 +713,14 @@ module sw_hbl_link_ctrl
   `SW_ASSERT(active_steps,
              state_q == LINK_ACTIVE |=> state_q inside {LINK_ACTIVE, LINK_PATTERN, LINK_DOWN})
   `SW_ASSERT(down_steps, state_q == LINK_DOWN |=> state_q inside {LINK_DOWN, LINK_PATTERN})
-  `SW_ASSERT(down_needs_request, state_q == LINK_DOWN && !retrain_req_i |=> state_q == LINK_DOWN)
+  `SW_ASSERT(down_needs_request_or_train,
+             state_q == LINK_DOWN && !retrain_req_i && !(rejoin_q && msg_newer && msg_i.kind == MSG_TRAIN)
+             |=> state_q == LINK_DOWN)
+  `SW_ASSERT(rejoin_clear_while_active, active_o |-> !rejoin_q)
+  `SW_ASSERT(giving_up_clears_rejoin, train_fail_o && link_down_o |-> !rejoin_q)
+  `SW_ASSERT(retrain_only_from_active, retrain_o |-> $past(state_q) == LINK_ACTIVE)
+  `SW_ASSERT(newer_down_restarts_with_rejoin,
+             training && rejoin_q && msg_newer && msg_i.kind == MSG_DOWN |=> state_q == LINK_PATTERN)
   `SW_ASSERT(active_with_both_maps, active_o |-> loaded_q && has_tx_q)
   `SW_ASSERT(ready_holds_maps, state_q == LINK_READY |-> loaded_q && has_tx_q)
   `SW_ASSERT(maps_loaded_before_frames, tx_load_o || rx_load_o |-> !active_o)
@@ -704,7 +741,6 @@ module sw_hbl_link_ctrl
              rx_wait_q && rx_count_q == '0 && state_q == LINK_PATTERN |-> pattern_rx_done_i)
   `SW_ASSERT(done_only_on_time, rx_wait_q && pattern_rx_done_i |-> rx_count_q == '0)
   `SW_ASSERT(message_names_attempt, state_q != LINK_DOWN |-> msg_attempt_q == attempt_q)
-  `SW_ASSERT(down_clears_retries, state_q == LINK_DOWN |-> retries_q == '0)
   `SW_ASSERT(receiving_only_active, receiving_q |-> active_o)
   `SW_ASSERT(trigger_needs_good_frame, trigger_q && active_o |-> receiving_q)
   `SW_ASSERT(window_idle_before_good_frame,
@@ -718,5 +754,8 @@ module sw_hbl_link_ctrl
   `SW_COVER(retries_used_up, train_fail_o && link_down_o)
   `SW_COVER(no_good_frame_in_time, frame_timed_out)
   `SW_COVER(down_announces_newer, state_q == LINK_DOWN && msg_newer)
+  `SW_COVER(joined_from_down,
+            state_q == LINK_DOWN && rejoin_q && msg_newer && msg_i.kind == MSG_TRAIN && !retrain_req_i)
+  `SW_COVER(restarted_on_newer_down, training && rejoin_q && msg_newer && msg_i.kind == MSG_DOWN)
 
 endmodule

@@ -11,23 +11,35 @@ from unit_common import CLOCK_NS, make_rng
 # -----------------------------------------------------------------------------
 # Figures of the datasheet, section 8
 # -----------------------------------------------------------------------------
-SYNC = 0xF9A8
+SYNC = 0x3FFFE
+SYNC_W = 18
+BLOCK = 16
 CRC_POLY = 0x1021
 CRC_INIT = 0xFFFF
-SHORT_LEN = 39
-LONG_LEN = 235
+# Kind, form and attempt lead the body, the map follows in the long form
+FORM_SHORT = 0b0000
+FORM_LONG = 0b1111
+SHORT_BODY = 11
+LONG_BODY = 207
+SHORT_LEN = 47
+LONG_LEN = 255
 PATTERN_LEAD = 8
 FIRST_BIT_CYCLE = 2
 MGMT_RX_LATENCY = 3
-TRAIN_CYCLES_RESET = 1553
-TRAIN_CYCLES_REQUESTER = 1793
+TRAIN_CYCLES_RESET = 1601
+TRAIN_CYCLES_REQUESTER = 1861
 # The peer of a one-sided request sees no frame from cycle 2, and its run
 # trigger reaches its link controller in cycle 35, before the requester's
-# TRAIN is taken in cycle 43
+# TRAIN is taken in cycle 51
 PEER_TRIGGER_CYCLE = 35
-TRAIN_CYCLES_PEER = 1519
+TRAIN_CYCLES_PEER = 1567
 PEER_CRC_ERRORS = 34
-FIRST_BITS_RESET = (1076, 1315, 1554)
+# A down half with its rejoin flag set takes the requester's TRAIN in cycle
+# 51 and joins, and is active in the cycle in which the peer of a one-sided
+# request is active
+TRAIN_CYCLES_JOIN_AT = 51
+TRAIN_CYCLES_JOINED = PEER_TRIGGER_CYCLE + TRAIN_CYCLES_PEER - TRAIN_CYCLES_JOIN_AT
+FIRST_BITS_RESET = (1084, 1343, 1602)
 RETRAIN_DELAY = 3
 ERR_RUN = 32
 
@@ -101,28 +113,66 @@ def bits_value(bits):
     return value
 
 
+def frame_body(body):
+    """Body bits as sent: blocks of 16, each followed by a framing zero."""
+    out = []
+    for start in range(0, len(body), BLOCK):
+        out += body[start : start + BLOCK] + [0]
+    return out
+
+
+def encode(kind, attempt, map_word=None):
+    """A message as sent, first bit first."""
+    form = FORM_SHORT if map_word is None else FORM_LONG
+    body = [(kind >> (2 - k)) & 1 for k in range(3)] + [(form >> (3 - k)) & 1 for k in range(4)]
+    body += [(attempt >> (3 - k)) & 1 for k in range(4)]
+    if map_word is not None:
+        body += [(map_word >> (MAP_W - 1 - k)) & 1 for k in range(MAP_W)]
+    framed = frame_body(body)
+    crc = crc16(framed)
+    return [(SYNC >> (SYNC_W - 1 - k)) & 1 for k in range(SYNC_W)] + framed + [(crc >> (15 - k)) & 1 for k in range(16)] + [0]
+
+
+def decode_window(window):
+    """(kind, attempt, map) of a window that is a whole copy, else None."""
+    length = len(window)
+    body_len = LONG_BODY if length == LONG_LEN else SHORT_BODY
+    if bits_value(window[:SYNC_W]) != SYNC:
+        return None
+    framed = window[SYNC_W : length - 17]
+    body = []
+    for index, bit in enumerate(framed):
+        # Every 17th bit, and the one after the last body bit, is a framing zero
+        if index % (BLOCK + 1) == BLOCK or index == len(framed) - 1:
+            if bit:
+                return None
+        else:
+            body.append(bit)
+    if len(body) != body_len or window[-1] != 0:
+        return None
+    if crc16(framed) != bits_value(window[length - 17 : length - 1]):
+        return None
+    kind = bits_value(body[0:3])
+    if kind not in (LONG_KINDS if length == LONG_LEN else SHORT_KINDS):
+        return None
+    if bits_value(body[3:7]) != (FORM_LONG if length == LONG_LEN else FORM_SHORT):
+        return None
+    attempt = bits_value(body[7:11])
+    map_word = bits_value(body[11:]) if length == LONG_LEN else None
+    return kind, attempt, map_word
+
+
 def decode_lane(bits, first_cycle):
     """Messages found in one lane's bits: (first cycle, last cycle, kind, attempt, map)."""
-    sync_bits = [(SYNC >> (15 - k)) & 1 for k in range(16)]
     found = []
     for start in range(len(bits) - SHORT_LEN + 1):
-        if bits[start : start + 16] != sync_bits:
-            continue
-        kind = bits_value(bits[start + 16 : start + 19])
-        if kind in LONG_KINDS:
-            length = LONG_LEN
-        elif kind in SHORT_KINDS:
-            length = SHORT_LEN
-        else:
-            continue
-        if start + length > len(bits):
-            continue
-        body = bits[start + 16 : start + length - 16]
-        if crc16(body) != bits_value(bits[start + length - 16 : start + length]):
-            continue
-        attempt = bits_value(body[3:7])
-        map_word = bits_value(body[7:]) if length == LONG_LEN else None
-        found.append((first_cycle + start, first_cycle + start + length - 1, kind, attempt, map_word))
+        for length in (SHORT_LEN, LONG_LEN):
+            if start + length > len(bits):
+                continue
+            message = decode_window(bits[start : start + length])
+            if message is not None:
+                kind, attempt, map_word = message
+                found.append((first_cycle + start, first_cycle + start + length - 1, kind, attempt, map_word))
     return found
 
 
@@ -731,8 +781,9 @@ async def test_train_retries_exhausted(dut):
     assert down_at[A] > down_at[B], "half A went down before the half that failed"
     assert pair.attempt(A) == pair.attempt(B) == TRAIN_RETRIES
 
-    # A request on one half alone: its peer stays down and announces the
-    # attempt it noted, so the half takes that DOWN as its own at once
+    # A request on one half alone: its peer went down on its own retries,
+    # which cleared its rejoin flag, so it stays down and announces the
+    # attempt it noted, and the half takes that DOWN as its own at once
     mark = pair.cycle
     pair.bench_ok = [1, 1]
     pair.apply()
@@ -799,6 +850,67 @@ async def test_train_one_sided_gate(dut):
 
 
 @cocotb.test()
+async def test_train_no_copy_inside_map(dut):
+    """Half B's receive map holds, in the old message format, a short copy of
+    TRAIN in attempt 0 inside every long message. Attempts 1 to 9 on requests
+    on both halves in one cycle must each train like a reset, the last one
+    with TRAIN_RETRIES = 0."""
+    groups = [[] for _ in range(GROUPS)]
+    groups[6], groups[5], groups[4], groups[3] = [0, 15], [26, 32], [3, 5], [18, 19]
+    pair = await trained_pair(dut, "no_copy_inside_map", maps=[random_map(make_rng("inside_map")), pack_map(groups)])
+    pair.check_maps()
+    for attempt in range(1, 10):
+        if attempt == 9:
+            pair.set("train_retries", A, 0)
+            pair.set("train_retries", B, 0)
+        request = await pair.pulse("retrain_req_i", [A, B])
+        await pair.wait_for(pair.both_active, 3 * TRAIN_CYCLES_RESET, "both halves active in attempt %d" % attempt)
+        assert pair.attempt(A) == pair.attempt(B) == attempt, (attempt, pair.attempt(A), pair.attempt(B))
+        for half in (A, B):
+            assert pair.first_active(half, request) == request + TRAIN_CYCLES_RESET, (attempt, half)
+            assert pair.count("train_fail_o", half, request) == 0, (attempt, half)
+            assert pair.count("link_down_o", half, request) == 0, (attempt, half)
+        pair.check_maps()
+        await pair.cycles(20)
+    pair.finish()
+
+
+@cocotb.test()
+async def test_train_one_sided_threshold(dut):
+    """One-sided requests with ERR_THRESHOLD from 1 to 32 on the peer: from 2 up the
+    cycles of the default case, and at 1 the peer active first, one READY copy ahead."""
+    pair = await trained_pair(dut, "one_sided_threshold")
+    for threshold in range(1, 33):
+        pair.set("err_threshold", B, threshold)
+        await pair.cycles(pair.rng.randrange(20, 200))
+        request = await pair.pulse("retrain_req_i", [A])
+        await pair.wait_for(pair.both_active, 3 * TRAIN_CYCLES_REQUESTER, "both halves active")
+        # The peer's training starts with the trigger of its errors in
+        # cycles 2, 3 and so on, or with the run of 32
+        start_b = min(threshold, ERR_RUN) + RETRAIN_DELAY
+        active_b = pair.first_active(B, request) - request
+        active_a = pair.first_active(A, request) - request
+        if threshold == 1:
+            expected = (TRAIN_CYCLES_RESET, TRAIN_CYCLES_RESET + 4)
+        else:
+            expected = (PEER_TRIGGER_CYCLE + TRAIN_CYCLES_PEER, TRAIN_CYCLES_REQUESTER)
+        assert (active_b, active_a) == expected, "threshold %d: active in cycles %d and %d, expected %s" % (
+            threshold,
+            active_b,
+            active_a,
+            expected,
+        )
+        assert pair.field("train_cycles_o", B, 16) == expected[0] - start_b, threshold
+        for half in (A, B):
+            assert pair.count("train_fail_o", half, request) == 0, threshold
+            assert pair.count("retrain_o", half, request) == 1, threshold
+        pair.check_maps()
+        await pair.cycles(10)
+    pair.set("err_threshold", B, ERR_THRESHOLD)
+    pair.finish()
+
+
+@cocotb.test()
 async def test_train_ready_lost_briefly(dut):
     """Lanes into A bad for 100 cycles while B's READY crosses out of reset.
     B becomes active on A's READY and sees no frame until A takes its ACTIVE,
@@ -861,9 +973,53 @@ async def test_train_peer_frames_dead(dut):
 
 
 @cocotb.test()
-async def test_train_attempts_half_apart(dut):
-    """Attempt numbers exactly eight apart still agree which attempt is newer."""
-    pair = Pair(dut, "half_apart")
+async def test_train_requests_apart(dut):
+    """Both halves down, then requests on the two halves 100 and 1,000 cycles
+    apart in either order. The first half goes down again on the other's DOWN
+    and joins the attempt of the second request on its TRAIN."""
+    pair = Pair(dut, "requests_apart")
+    pair.bench_maps = [random_map(pair.rng), random_map(pair.rng)]
+    step_timeout = 1500
+    for half in (A, B):
+        pair.set("train_retries", half, 0)
+        pair.set("step_timeout", half, step_timeout)
+    await pair.start()
+    for first, gap in ((A, 100), (B, 100), (A, 1000), (B, 1000)):
+        second = 1 - first
+        label = "first request on half %d, %d cycles apart" % (first, gap)
+
+        # Frames toward one half never good: it goes down and takes its peer down
+        await pair.wait_for(pair.both_active, 3 * TRAIN_CYCLES_REQUESTER, "both halves active")
+        pair.frames_bad[second] = 1
+        pair.apply()
+        await pair.wait_for(pair.both_down, 2 * step_timeout + 2 * TRAIN_CYCLES_REQUESTER, "both halves down")
+        pair.frames_bad = [0, 0]
+        pair.apply()
+        await pair.cycles(pair.rng.randrange(10, 300))
+
+        mark = pair.cycle
+        await pair.pulse("retrain_req_i", [first])
+        await pair.cycles(gap - 1)
+        request = await pair.pulse("retrain_req_i", [second])
+        await pair.wait_for(pair.both_active, 3 * TRAIN_CYCLES_REQUESTER, label)
+        # The second requester trains like the requester of a one-sided
+        # request, and the first half like its peer joining on the TRAIN
+        assert pair.first_active(second, request) == request + TRAIN_CYCLES_REQUESTER, label
+        assert pair.first_active(first, request) == request + TRAIN_CYCLES_JOIN_AT + TRAIN_CYCLES_JOINED, label
+        assert pair.field("train_cycles_o", first, 16) == TRAIN_CYCLES_JOINED, label
+        assert pair.count("link_down_o", first, mark) == 1, label
+        assert pair.count("link_down_o", second, mark) == 0, label
+        for half in (A, B):
+            assert pair.count("retrain_o", half, mark) == 0, label
+            assert pair.count("train_fail_o", half, mark) == 0, label
+        pair.check_maps()
+        await pair.cycles(20)
+    pair.finish()
+
+
+async def down_half_apart(pair):
+    """Both halves down with attempt numbers eight apart, after requests on
+    one down half that the other could not hear."""
     pair.bench_maps = [random_map(pair.rng), random_map(pair.rng)]
     for half in (A, B):
         pair.set("train_len", half, 64)
@@ -886,6 +1042,13 @@ async def test_train_attempts_half_apart(dut):
     assert pair.attempt(B) == (base + 2 * (TRAIN_RETRIES + 1)) % 16
     assert (pair.attempt(B) - pair.attempt(A)) % 16 == 8, (pair.attempt(A), pair.attempt(B))
 
+
+@cocotb.test()
+async def test_train_attempts_half_apart(dut):
+    """Attempt numbers exactly eight apart still agree which attempt is newer."""
+    pair = Pair(dut, "half_apart")
+    await down_half_apart(pair)
+
     # Lanes recover and both halves are asked in that very cycle
     pair.set_bad(A, 0)
     starts = ((pair.attempt(A) + 1) % 16, (pair.attempt(B) + 1) % 16)
@@ -893,6 +1056,41 @@ async def test_train_attempts_half_apart(dut):
     await pair.wait_for(pair.both_active, 3 * TRAIN_CYCLES_REQUESTER, "both halves active")
     assert pair.attempt(A) == pair.attempt(B) == max(starts), (starts, pair.attempt(A))
     assert pair.count("link_down_o", A, request) == 0 and pair.count("link_down_o", B, request) == 0
+    pair.check_maps()
+    pair.finish()
+
+
+@cocotb.test()
+async def test_train_requests_on_down_copies(dut):
+    """Both halves down eight apart, and requests on both in the cycle in which
+    the last bit of half B's DOWN copy is on the lanes, so that half A takes
+    that DOWN, newer than its new attempt, three cycles into its training.
+    The half restarts after the DOWN's attempt instead of going down."""
+    pair = Pair(dut, "down_copies")
+    await down_half_apart(pair)
+
+    pair.set_bad(A, 0)
+    # The first copy that starts after the lanes recover
+    await pair.cycles(SHORT_LEN)
+    copy_end = pair.dut.g_half[B].u_mgmt.copy_end_o
+    await pair.wait_for(lambda: int(copy_end.value) == 1, 2 * SHORT_LEN, "end of a DOWN copy of half B")
+    base = pair.attempt(A)
+    attempts = []
+
+    def watch(p):
+        if not attempts or attempts[-1] != p.attempt(A):
+            attempts.append(p.attempt(A))
+
+    request = await pair.pulse("retrain_req_i", [A, B])
+    pair.watchers.append(watch)
+    await pair.wait_for(pair.both_active, 3 * TRAIN_CYCLES_REQUESTER, "both halves active")
+    # Half A's own attempt, then the one after half B's DOWN, which is half
+    # B's new attempt
+    assert attempts == [(base + 1) % 16, (base + 9) % 16], (base, attempts)
+    assert pair.attempt(A) == pair.attempt(B) == (base + 9) % 16
+    for half in (A, B):
+        assert pair.count("link_down_o", half, request) == 0, half
+        assert pair.count("train_fail_o", half, request) == 0, half
     pair.check_maps()
     pair.finish()
 
@@ -919,6 +1117,10 @@ async def test_train_down_one_side(dut):
     await pair.wait_for(lambda: pair.state(B) == STATE_DOWN, 3 * SHORT_LEN, "half B down")
     for half in (A, B):
         assert pair.count("link_down_o", half, request) == 1
+    # Half A gave up on its own retries, which cleared its rejoin flag, so it
+    # never joined half B's later attempts
+    down_a = next(c for c, state in pair.states[A] if c > request and state == STATE_DOWN)
+    assert [state for c, state in pair.states[A] if c > down_a] == [], pair.states[A][-3:]
     pair.finish()
 
 
