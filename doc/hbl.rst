@@ -518,30 +518,66 @@ it reads that message.
 -----------------------
 
 Every message is sent serially, one bit per cycle, with the same bit on all
-four management lanes, most significant bit first. A message has the fields
-below in the order given. Messages that carry no map use the short form of
-39 bits, and MAP, READY and ACTIVE use the long form of 235 bits.
+four management lanes. It starts with an 18-bit sync word of seventeen ones
+and a zero. The body follows, holding the kind, the form, the attempt number
+and, in the long form, the map, each field most significant bit first. The
+body is sent in blocks of 16 bits, and every block is followed by a framing
+zero. The last block can be shorter and is followed by a framing zero as
+well. The CRC and a final framing zero end the message. Messages that carry
+no map use the short form of 47 bits, and MAP, READY and ACTIVE use the long
+form of 255 bits. The fields are listed below in the order in which they
+are sent.
 
 .. table:: Management message fields
 
-   =========  ==========  ==========  ================================================
-   Field      Short form  Long form   Meaning
-   =========  ==========  ==========  ================================================
-   sync       16          16          0xF9A8
-   kind       3           3           Message kind, as below
-   attempt    4           4           Attempt number of the sender
-   map        none        196         Map of the sender's incoming direction, in the
-                                      layout of section 3.3, group 13 first
-   crc        16          16          CRC-16 of kind, attempt and map
-   =========  ==========  ==========  ================================================
+   =============  ==========  ==========  ==============================================
+   Field          Short form  Long form   Meaning
+   =============  ==========  ==========  ==============================================
+   sync           18          18          0x3FFFE, seventeen ones then a zero
+   kind           3           3           Message kind, as below
+   form           4           4           0000 in the short form, 1111 in the long
+                                          form
+   attempt        4           4           Attempt number of the sender
+   map            none        196         Map of the sender's incoming direction, in
+                                          the layout of section 3.3, group 13 first
+   body zeros     1           13          Framing zeros, one after every 16 body bits
+                                          and one after the last
+   crc            16          16          CRC-16 of the body as sent
+   end            1           1           Final framing zero
+   =============  ==========  ==========  ==============================================
+
+Body bit j, counted from 0 for the first bit of kind, is message bit
+18 + j + floor(j / 16), counted from 0 for the first bit sent. The positions
+that follow from this rule are given below.
+
+.. table:: Bit positions in a message
+
+   ===========  =========================  ==========================================
+   Bits         Short form                 Long form
+   ===========  =========================  ==========================================
+   sync         0 to 17                    0 to 17
+   kind         18 to 20                   18 to 20
+   form         21 to 24                   21 to 24
+   attempt      25 to 28                   25 to 28
+   map          none                       29 to 236, past the framing zeros
+   body zeros   29                         34 + 17m for m = 0 to 11, and 237
+   crc          30 to 45                   238 to 253
+   end          46                         254
+   ===========  =========================  ==========================================
 
 The CRC uses the generator polynomial 0x1021. The shift register starts at
-all ones, takes the fields from the first bit of kind to the last bit of the
-map (or of attempt in the short form) in the order in which they are sent,
-and its final contents are the ``crc`` field, sent from bit 15 down, without
-reflection or inversion. At both message lengths this polynomial has a
-Hamming distance of 4, so every corruption of up to three bits in a copy is
-detected.
+all ones, takes every body bit as sent, framing zeros included, from the
+first bit of kind to the framing zero before the crc field (12 bits in the
+short form and 220 in the long form), and its final contents are the
+``crc`` field, sent from bit 15 down, without reflection or inversion. At
+both lengths this polynomial has a Hamming distance of 4, so every
+corruption of up to three bits among the body and the crc field of a copy
+is detected. The sync word, the form and the framing zeros are fixed bits
+of each form, and a corruption of any of them fails the framing check
+below. A window of one form laid over the head of a copy of the other form
+differs from every good copy in at least five bits, four of the form and
+at least one of the kind, so no corruption of up to three bits turns a copy
+of one form into a good copy of the other.
 
 The message kinds are given below.
 
@@ -563,17 +599,39 @@ first bit of a new message is on the lanes in the cycle after the half
 enters the step that selects it, and the copy in flight is abandoned. The
 single copy of TRAIN is followed directly by copies of PATTERN.
 
-Every receiver lane checks at every bit position whether the last 39 or the
-last 235 bits form a copy with the sync word, a legal kind of that form and
-a good CRC. A fifth stream is checked in the same way. Each of its bits is
+Every receiver lane checks at every bit position whether the last 47 or the
+last 255 bits form a copy of that form. A window is a copy when its first 18
+bits are the sync word, its form field and every framing-zero position hold
+the values of the form, its kind is a legal kind of the form and its CRC
+checks good. A fifth stream is checked in the same way. Each of its bits is
 the value that at least three of the four lanes hold in that cycle, and the
-value of lane 0 when two lanes hold each value. A message is taken from the
-lowest-numbered lane whose copy checks good, and from the voted stream when
-no lane has a good copy. Corrupted copies are dropped and change nothing.
+value of lane 0 when two lanes hold each value. A message is taken from the lowest-numbered
+lane whose copy checks good, and from the voted stream when no lane has a
+good copy. Corrupted copies are dropped and change nothing.
+
+In a stream that a transmitter sends (whole copies back to back, and copies
+cut at any bit by the next message) no message is taken from the bits of
+another, whatever the maps and CRC values. This follows from the framing
+alone, as below.
+
+1. Within a body and its crc field no more than 16 ones follow each other,
+   and the sync word ends with a zero, so the ones of a body never join the
+   ones of the next sync word into a longer run.
+2. Every zero in a body or crc field has another zero within the 17 bits
+   before it. Seventeen ones followed by a zero are therefore the sync word
+   of a message, and a window whose first 18 bits are the sync word starts
+   where a message starts.
+3. A message cut after c bits is followed by the next message, whose first
+   17 bits are ones. For c below 18 the window's first 18 bits are not the
+   sync word. For c of 18 or more, one of those ones falls on a
+   framing-zero position of the window, because these positions lie at most
+   17 bits apart and the last bit of the window is one of them.
+4. A window of the short form at the head of a long message, or of the long
+   form at the head of a short message, fails on the form and the kind.
 
 One good lane of four is therefore enough, and so is a copy in which every
 bit is right on three lanes. The second case covers a fault that moves from
-lane to lane within a copy. A long copy lasts 235 cycles, so a single bad
+lane to lane within a copy. A long copy lasts 255 cycles, so a single bad
 lane that moves every few tens of cycles can leave no lane with a whole good
 copy, and without the vote such a link would never take a MAP, READY or
 ACTIVE message.
@@ -618,9 +676,9 @@ the number of the attempt that is joined.
 
 The step timer restarts in the first cycle of every step, and a step that
 has lasted STEP_TIMEOUT cycles without ending fails. The pattern step is
-timed from its start, announcement included, and lasts up to TRAIN_LEN + 93
-cycles without errors, and the map and ready steps up to 480 cycles. So the
-step time-out in use is never below TRAIN_LEN + 100 or 500, whatever
+timed from its start, announcement included, and lasts up to TRAIN_LEN + 109
+cycles without errors, and the map and ready steps up to 518 cycles. So the
+step time-out in use is never below TRAIN_LEN + 120 or 530, whatever
 STEP_TIMEOUT holds (section 10.3), and the default of 4,096 is above both.
 
 A failed step starts the next attempt and counts one retry. The step that
@@ -630,11 +688,13 @@ of becoming active (its first active cycle being the first cycle timed)
 fails a step in the same way, and leaves active STEP_TIMEOUT cycles after
 it became active. The retry count is cleared when a training starts from
 active on a trigger or a request, when a down half starts on a request, and
-when an active half takes its first good frame. Becoming active does not
-clear it, because a peer that is still in its ready step can yet time out
-and start an attempt that the active half joins (section 13.8). A good frame
-shows that the peer is active, so it can no longer time out there. Joining
-an attempt leaves the count as it is. With these rules the two halves fail
+when an active half takes its first good frame. A down half that joins an
+attempt on its rejoin flag (section 8.4) keeps the count that it had when
+it went down. Becoming active does not clear it, because a peer that is
+still in its ready step can yet time out and start an attempt that the
+active half joins (section 13.8). A good frame shows that the peer is
+active, so it can no longer time out there. Joining an attempt leaves the
+count as it is. With these rules the two halves fail
 at most 2(TRAIN_RETRIES + 1) steps between two requests, triggers or good
 frames, and a pair whose pattern passes but whose frames never check good
 goes down.
@@ -650,7 +710,9 @@ ignored in every state, and "own" means the half's current attempt.
    ========================  ====================================  =============================
    Message                   Pattern, map or ready step            Active
    ========================  ====================================  =============================
-   DOWN, own or newer        Down, taking the message's attempt    Down, as in training
+   DOWN, own or newer        Down, taking the message's attempt.   Down, as in training
+                             With the rejoin flag set, a newer
+                             DOWN starts the attempt after it
    TRAIN, newer              Join: start that attempt and align    Join, with a retrain event
                              the window from the message
    Other kind, newer         Failed step, the next attempt         Failed step, as in training
@@ -674,13 +736,49 @@ low) and starts it afresh from the seed PATTERN_LEAD cycles after the last
 bit of the new attempt's TRAIN. Entering active or down ends it as well.
 
 A down half ignores every message, except that it notes newer attempt
-numbers and announces the newest in its DOWN message. A peer that is
-training in that attempt then takes the DOWN as its own and goes down too,
-about 90 cycles after it announced the attempt, instead of failing its
-steps one by one. A down half leaves down only on its own software request,
-and starts the attempt after the newest it has seen. Software therefore
-requests a retrain on both halves, and requests in the same cycle start the
-same attempt on both.
+numbers. Its attempt number becomes the newest that it has noted, so later
+messages are compared with that number, and it abandons the DOWN copy in
+flight and announces the number in a new DOWN copy. A peer that is training
+in that attempt then takes the DOWN as its own and goes down too, 103 cycles
+after its attempt started, instead of failing its steps one by one. A down
+half leaves down on its own software request, which starts the attempt
+after the newest it has seen, even when a TRAIN of a newer attempt is taken
+in the same cycle.
+
+Every half also keeps a rejoin flag. The flag is set out of reset and by
+every software request that starts a training. It is cleared when the half
+becomes active, and when the half gives up, that is when a step fails with
+TRAIN_RETRIES retries already counted, the step of an active half that took
+no good frame in time included. A half that goes down on the peer's DOWN
+keeps its flag. The flag changes two rules.
+
+* A down half with the flag set that takes a TRAIN of a newer attempt joins
+  it exactly as a training half does. It starts that attempt, aligns its
+  window from the message and sends its own TRAIN of the attempt. The join
+  starts a new training, so TRAIN_CYCLES counts from the cycle of the join,
+  and it is no retrain, because the half was not active. Other newer
+  messages are only noted, as without the flag.
+* A training half with the flag set that takes a DOWN of a newer attempt
+  does not go down. It starts the attempt after the message's, with no
+  failed step and no retry counted, and its TRAIN_CYCLES count runs on. A
+  DOWN of its own attempt takes it down as before.
+
+Software therefore requests a retrain on both halves, in either order and
+at any time apart. When the first request finds the other half down, the
+first half goes down again on the other's DOWN with its flag still set, and
+it joins the attempt that the second request starts (section 8.7). Requests
+on two down halves whose DOWN copies are still on the lanes can each take
+the other's DOWN, which is newer than the half's new attempt when the
+numbers lie about 8 apart, and the second rule then keeps both training.
+
+The flag is cleared on giving up so that the retries stay a bound. A half
+that gave up and rejoined with the peer's next attempt could fail again,
+and lost management messages could keep two halves failing and rejoining
+for ever. It is cleared on becoming active so that a pair whose frames
+toward one half never check good ends down. That half gives up in its
+active step and goes down, its peer retrains on its run of 32, and the down
+half announces the peer's attempt instead of joining, so both halves end
+down.
 
 8.5 Retrains
 ------------
@@ -729,24 +827,30 @@ A training without errors at the defaults takes the cycles below, counted
 from its first cycle to the first cycle in which the half is active. The
 first cycle is the first cycle out of reset, the cycle in which
 CTRL.RETRAIN's request or an error trigger reaches the link controller
-(section 8.5), or, for a half that joins from active, the cycle in which it
-takes the peer's TRAIN. The half is built with RX_DONE_LATENCY = 3, the lane test's latency
-of section 3.4, and the counts change one for one with it.
+(section 8.5), or, for a half that joins from active or from down, the cycle
+in which it takes the peer's TRAIN. The half is built with
+RX_DONE_LATENCY = 3, the lane test's latency of section 3.4, and the counts
+change one for one with it.
 
 .. table:: Training time without errors (TRAIN_LEN = 1024)
 
    ============================================  ============================
    Case                                          Cycles
    ============================================  ============================
-   Out of reset, both halves                     1,554
-   Requests on both halves in one cycle          1,554
-   Request on one half, that half                1,794
-   Request on one half, the peer                 1,520, from its run trigger
+   Out of reset, both halves                     1,602
+   Requests on both halves in one cycle          1,602
+   Request on one half, that half                1,862
+   Request on one half, the peer                 1,568, from its run trigger
                                                  35 cycles after the request
+   Both halves down, the later of two requests   1,862
+   on the two halves
+   Both halves down, the half requested first,   1,552, from its join 51
+   which joins from down                         cycles after the later
+                                                 request
    ============================================  ============================
 
 Every case is within the specification's limit of 2,000 cycles at the
-defaults. Out of reset the count is TRAIN_LEN + 39 + 2 × 235 + PATTERN_LEAD +
+defaults. Out of reset the count is TRAIN_LEN + 47 + 2 × 255 + PATTERN_LEAD +
 RX_DONE_LATENCY + 10. The cycles of a training out of reset are given
 below, counted from 0 for the first cycle out of reset. Both halves run the
 same cycles. A one-sided request costs more, because the peer's pattern
@@ -759,18 +863,18 @@ peer's map arrives.
    Cycle  Event
    =====  ===================================================================
    0      First cycle out of reset, training starts
-   2, 40  First and last bit of TRAIN on the lanes
-   48     First pattern cycle, ``pattern_tx_start_o``
-   49     Peer's first pattern cycle in the lane register,
+   2, 48  First and last bit of TRAIN on the lanes
+   56     First pattern cycle, ``pattern_tx_start_o``
+   57     Peer's first pattern cycle in the lane register,
           ``pattern_rx_start_o``
-   1075   ``rx_done`` of the lane test
-   1076   Map step
-   1077   First bit of MAP, whose last bit is on the lanes in cycle 1311
-   1314   Peer's MAP taken
-   1315   Ready step, ``tx_load_o`` and ``rx_load_o``
-   1316   First bit of READY
-   1553   Peer's READY taken
-   1554   Active, ``resume_o``
+   1083   ``rx_done`` of the lane test
+   1084   Map step
+   1085   First bit of MAP, whose last bit is on the lanes in cycle 1339
+   1342   Peer's MAP taken
+   1343   Ready step, ``tx_load_o`` and ``rx_load_o``
+   1344   First bit of READY
+   1601   Peer's READY taken
+   1602   Active, ``resume_o``
    =====  ===================================================================
 
 The cycles of a one-sided request are given below, counted from 0 for the
@@ -787,39 +891,61 @@ are active in attempt n before it.
    2..35       Half B checks the low lanes, every check a CRC error
    33          Half B's 32nd error in a row
    35          Half B's run trigger: attempt n + 1, retrain event
-   37..75      Half B's TRAIN on the lanes
-   43          Half B takes half A's TRAIN (own attempt) and aligns its
-               window, which opens in cycle 49
-   48, 83      First pattern cycles of half A and half B
-   1075, 1110  ``rx_done`` of half B and half A, map steps from 1076 and
-               1111
-   1314        Half A takes half B's MAP, ready step from 1315
-   1553        Half B takes half A's READY, which carries the map
-   1555        Half B active. Half A sends no frame yet, and half B ignores
+   37..83      Half B's TRAIN on the lanes
+   51          Half B takes half A's TRAIN (own attempt) and aligns its
+               window, which opens in cycle 57
+   56, 91      First pattern cycles of half A and half B
+   1083, 1118  ``rx_done`` of half B and half A, map steps from 1084 and
+               1119
+   1342        Half A takes half B's MAP, ready step from 1343
+   1601        Half B takes half A's READY, which carries the map
+   1603        Half B active. Half A sends no frame yet, and half B ignores
                its bad checks until the first good one
-   1793        Half A takes half B's ACTIVE
-   1794        Half A active, its first check is good
-   1795        Half B's first good check. Both halves count errors from
-               1796 at the latest, and their retry counts are cleared
+   1861        Half A takes half B's ACTIVE
+   1862        Half A active, its first check is good
+   1863        Half B's first good check. Both halves count errors from
+               1864 at the latest, and their retry counts are cleared
    ==========  ==========================================================
 
 Half B's CNT_CRC_ERR grows by the 34 checks of cycles 2 to 35 and half A's
 by none. If half B joined on half A's TRAIN instead, its count would be
-1,512 from cycle 43 and it would become active in the same cycle 1,555,
-since its window is aligned from that TRAIN either way. With ERR_THRESHOLD
-k from 2 to 31 the window trigger comes first and half B's training starts
-in cycle k + 3, and both halves become active in the same cycles as above.
-With ERR_THRESHOLD = 1 half B starts in cycle 4, half A's MAP then ends
-before half A enters its ready step, and by hand half B becomes active in
-cycle 1,554 and half A in 1,558. That case was not simulated.
+1,552 from cycle 51 and it would become active in the same cycle 1,603,
+since its window is aligned from that TRAIN either way.
+
+With both halves down, a request on one half and a later request on the
+other run as follows when the first half has gone down again on the
+other's DOWN, which happens 103 cycles after the first request (section
+8.4). The later request starts a training like the one-sided request above,
+and the first half, down with its rejoin flag set, takes that TRAIN in cycle
+51 and joins, as half B would in the paragraph above. Counted from the later
+request, the first half is active in cycle 1,603 and the later half in
+cycle 1,862. A later request that comes before the first half has gone
+down is taken by the first half as the TRAIN of a newer attempt in its
+training.
+
+With ERR_THRESHOLD k from 2 to 31 the window trigger comes first and half
+B's training starts in cycle k + 3. Half B still aligns its window from
+half A's TRAIN in cycle 51, and half A's map step begins in cycle k + 1087,
+before it takes half B's MAP in cycle 1342. Half A's own MAP copy, which
+starts in cycle k + 1088, is cut by its READY in cycle 1344 before its last
+bit, and a cut copy is never taken (section 8.1), so half B again takes the
+map from half A's READY in cycle 1601. Both halves therefore become active
+in the same cycles as above, half B after 1,600 - k cycles of its own
+training. With ERR_THRESHOLD = 1 half B starts in cycle 4 and half A's MAP
+copy ends in cycle 1343, before half A enters its ready step. Half B takes
+that MAP in cycle 1346 and half A's READY in cycle 1601, so half B becomes
+active in cycle 1,602 and half A, on half B's READY, in cycle 1,606.
 
 The TRAIN_CYCLES register holds the count of the last training that ended
 active, measured as defined above over all its attempts and saturating at
 0xFFFF. It is zero until the first training ends. The counts of the table
 are checked by the pair test of the whole half (``make -C dv/hbl test
-TEST=train_cycles``), the one-sided figures of the peer (1,520, and 34
-counted errors) included, and the same sequence with RX_DONE_LATENCY = 2 by
-``make -C dv/unit test UNIT=hbltrain``, where the peer reads 1,519.
+TEST=train_cycles``), the one-sided figures of the peer (1,568, and 34
+counted errors) included, and the same sequences with RX_DONE_LATENCY = 2
+by ``make -C dv/unit test UNIT=hbltrain``, where every count after the
+window is one lower (the peer reads 1,567). The unit test also runs the
+one-sided request at every ERR_THRESHOLD from 1 to 32 and the two requests
+on down halves 100 and 1,000 cycles apart in either order.
 
 9 Errors and triggers
 =====================
@@ -922,7 +1048,9 @@ reset to zero unless the table gives a reset value.
 
 Every counter saturates at 0xFFFF and can be written, so that software can
 clear or preset it. A count and a write in the same cycle take the written
-value. A write takes effect at the end of its access phase, so the register
+value. CNT_CRC_ERR and CNT_SB_MISMATCH count at the end of the cycle in
+which the receiver checks the frame (section 9), so a read whose setup phase
+is the next cycle returns the new count. A write takes effect at the end of its access phase, so the register
 holds the new value from the next cycle on. A write of one to
 CTRL.RETRAIN reaches the link controller in the cycle after the access
 phase, which is the first cycle of the training in section 8.7, and the
@@ -965,7 +1093,7 @@ in use, and the cycle from which a write applies, are given below.
    ERR_THRESHOLD   The register. Zero turns the window       At the next error counted
                    trigger off and leaves the run of 32
    STEP_TIMEOUT    The largest of the register,              Two cycles after the access
-                   TRAIN_LEN + 100 and 500, with the         phase
+                   TRAIN_LEN + 120 and 530, with the         phase
                    TRAIN_LEN of the current attempt
    LANE_DISABLE    The register at the end of a window       At the next window's end
    ==============  ========================================  ===========================
@@ -1526,17 +1654,11 @@ the datasheet was not changed.
 14 Limits and known issues
 ==========================
 
-A false TRAIN can be found inside a long message. The receiver looks for a
-copy at every bit position, and for 1,334 sequences of group maps the 39
-bits from the sync word on inside the map field of a MAP, READY or ACTIVE
-message form a short copy with a good CRC-16, all decoding as TRAIN of
-attempt 0. An example in sending order is the groups {2, 0, 15},
-{2, 26, 32}, {2, 3, 5} and {2, 18, 19} (for instance groups 6 to 3), with
-the false copy starting at bit 10 of the first. A half in attempts 9 to 15
-whose peer sends such a map takes it as a newer attempt, and if active it
-joins with a retrain, after which both halves train in attempt 0. The link
-comes up again, but CNT_RETRAIN counts the retrain and the interrupt may
-report a map change. Windows that straddle the header or the CRC were not
-searched. A fix needs a sync word and map encoding that cannot contain each
-other, or a check that the copy is followed by the next copy's sync word,
-and both change the message timing of section 8.
+No known issue of the link controller is open. The framing argument of
+section 8.1 covers the streams that a transmitter sends, without bit errors.
+In a stream with bit errors a window that does not start a whole copy can
+still pass every check. One such case is a copy cut one bit before its
+final zero, whose final zero comes from an error in the first bit of the
+next message, and the message taken is then the one that was sent. Against
+other such windows the CRC-16 is the only protection, and no bound is given
+for them.

@@ -14,25 +14,32 @@ and the assertions.
 1 Management channel
 ====================
 
-The transmitter serializes the message on ``msg_i`` into a shift register of
+The transmitter serializes the message on ``msg_i`` from a shift register of
 the 203 message bits and a serial CRC-16 register, and drives all four lanes
-from one output register each. ``send_i`` starts a copy of ``msg_i`` in the
-next cycle and abandons the copy in flight. At the end of every copy the
-transmitter starts the next copy of ``msg_i``, which must not change between
-two ``send_i`` pulses.
+from one output register each. A bit index runs through the copy. Within the
+body a block count inserts a framing zero after every 16 body bits and
+after the last one, and the CRC register takes every body bit that is sent,
+the framing zeros included. The CRC field and the final zero follow.
+``send_i`` starts a copy of ``msg_i`` in the next cycle and abandons the
+copy in flight. At the end of every copy the transmitter starts the next
+copy of ``msg_i``, which must not change between two ``send_i`` pulses.
 
-Each receiver lane registers its pin and shifts it into a 235-bit register.
+Each receiver lane registers its pin and shifts it into a 251-bit register.
 A fifth register takes the bitwise vote of the four registered pins (at
 least three of four, lane 0 on a tie). Each of the five has two rolling CRC
-registers, which hold the CRC over the last 23 and the last 219 bits, the
-check ranges of the short and long form. Every cycle a bit enters each
-range and the oldest bit leaves it, and the leaving bit's share of the CRC
-is removed with a constant. A copy is good when the sync word stands at the
-head of its form, the rolling CRC equals the CRC of an all-zero range from
-the all-ones start, and the kind is legal for the form. The lowest lane with
-a good copy is registered on ``msg_o``, or the voted copy when no lane has
-one. The vote adds no cycle, so a message is taken in the same cycle from
-either source.
+registers, which hold the CRC over the newest 24 and the newest 232 bits,
+the check ranges of the short and long form without the final zero. Every
+cycle a bit enters each range and the oldest bit leaves it, and the leaving
+bit's share of the CRC is removed with a constant. The checks run in two
+stages. In the cycle before a copy's final zero reaches the end of the
+shift register, the register holds every other bit of the copy, and a
+window check per stream and form registers whether the sync word, the
+framing zeros of the body, the kind and the rolling CRC are good. In the
+next cycle the copy is good when that flag is set and the newest bit, the
+final zero, is low. The lowest lane with a good copy is registered on
+``msg_o``, or the voted copy when no lane has one. The vote adds no cycle,
+so a message is taken in the same cycle from either source, three cycles
+after its last bit was on the pins as before.
 
 .. table:: Ports of sw_hbl_mgmt
 
@@ -143,7 +150,7 @@ start of an attempt), the peer's window (from the peer's TRAIN), the step
 timer and the training length. TRAIN_LEN is taken at the start of every
 attempt and times both the own pattern and the peer's window. The step
 timer's limit is a register loaded every cycle with the largest of
-STEP_TIMEOUT, TRAIN_LEN + 100 and 500. In the active state the error window counts
+STEP_TIMEOUT, TRAIN_LEN + 120 and 530. In the active state the error window counts
 frames and errors per ERR_WINDOW frames and errors in a row. It registers
 ``frame_i``, a good check (``frame_i`` without ``crc_error_i``) and the OR of
 ``crc_error_i`` and ``sb_mismatch_i`` first, since the receiver's CRC check
@@ -152,7 +159,12 @@ one cycle later. The window counts only once a good check has been
 registered in the activation. Until then the step timer runs, and its
 time-out fails a step. The first registered good check clears the retry
 count. In the down state a newer attempt number in a message is noted and
-announced at once in a new DOWN copy.
+announced at once in a new DOWN copy. A flag register holds the rejoin
+flag of the datasheet's section 8.4. It is set in reset and by a request
+that starts a training, and cleared on entering active and on a failed step
+that goes down. With the flag set, a newer message other than DOWN in the
+down state is taken as in the pattern step: a TRAIN starts and aligns the
+attempt, any other kind fails a step. A request in the same cycle wins.
 
 2.3 Assertions
 --------------
@@ -170,7 +182,14 @@ management channel those of its own after them.
    pattern_steps, map_steps,         Only the transitions of the state table
    ready_steps, active_steps,
    down_steps
-   down_needs_request                DOWN is left only in the cycle after a request
+   down_needs_request_or_train       DOWN is left only in the cycle after a request or,
+                                     with the rejoin flag, after a newer TRAIN
+   rejoin_clear_while_active         The rejoin flag is clear while active
+   giving_up_clears_rejoin           A failed step that goes down clears the flag
+   retrain_only_from_active          ``retrain_o`` only for a training started from
+                                     active, so never for a join from down
+   newer_down_restarts_with_rejoin   With the flag, a newer DOWN in a training step
+                                     starts the next attempt instead of going down
    active_with_both_maps             Active only with both maps of the attempt loaded
    ready_holds_maps                  The ready step holds both maps
    maps_loaded_before_frames         No load pulse while active
@@ -183,7 +202,6 @@ management channel those of its own after them.
    announcement_is_one_copy          The announcement ends with its single TRAIN copy
    done_on_time_when_waiting         The lane test's done pulse comes in the expected cycle
    done_only_on_time                 No done pulse in any other cycle of a window
-   down_clears_retries               A down half holds no retries
    receiving_only_active             The good-frame flag is set only while active
    trigger_needs_good_frame          A trigger acts only after a good frame
    window_idle_before_good_frame     No window count moves before the first good
@@ -194,6 +212,12 @@ management channel those of its own after them.
    index_in_copy,                    (mgmt) The bit index stays within its form
    short_index_in_copy
    lanes_carry_one_stream            (mgmt) All four lanes carry the same bit
+   sync_pattern_only_at_sync         (mgmt) A zero after seventeen ones on the lanes is
+                                     the last bit of a sync word
+   body_ends_on_zero                 (mgmt) The body ends on its last framing zero
+                                     with every body bit sent
+   copy_ends_on_zero                 (mgmt) The last bit of a copy is zero
+   one_form_per_window               (mgmt) No stream holds a good copy of both forms
    taken_kind_known                  (mgmt) A taken message has a kind
    ================================  ========================================================
 
@@ -226,14 +250,14 @@ datasheet's section 8.7. The tests are listed below.
    ==================================  ===============================================================
    Test                                Checks
    ==================================  ===============================================================
-   test_train_clean                    Out of reset, both halves active in cycle 1,553, TRAIN_CYCLES,
+   test_train_clean                    Out of reset, both halves active in cycle 1,601, TRAIN_CYCLES,
                                        one window each without misalignment, loaded maps, one resume
                                        and one map change, then 3,000 quiet cycles
-   test_train_message_format           The lanes decoded by the test's own CRC-16: four equal lanes,
-                                       TRAIN in cycles 2 to 40, back-to-back copies, the order TRAIN,
-                                       PATTERN, MAP, READY, ACTIVE, the first bits in cycles 41,
-                                       1,076, 1,315 and 1,554, and the maps carried
-   test_train_pattern_alignment        Pattern start in cycle 48 and the peer's window in cycle 49
+   test_train_message_format           The lanes decoded by the test's own framing and CRC-16 check:
+                                       four equal lanes, TRAIN in cycles 2 to 48, back-to-back
+                                       copies, the order TRAIN, PATTERN, MAP, READY, ACTIVE, the first
+                                       bits in cycles 49, 1,084, 1,343 and 1,602, and the maps carried
+   test_train_pattern_alignment        Pattern start in cycle 56 and the peer's window in cycle 57
    test_train_three_lanes_bad          Four sets of three bad lanes per direction: exact counts
    test_train_single_lane_every_step   One bad lane per direction, moved at every state change, out
                                        of reset and in a one-sided retrain: exact counts, no failure
@@ -245,22 +269,22 @@ datasheet's section 8.7. The tests are listed below.
                                        its ready step on the other's map and loses the other's ready,
                                        sides changing each round. Both go down with at most
                                        2(TRAIN_RETRIES + 1) failed steps and stay down, and requests
-                                       on both bring the link up in 1,553 cycles
+                                       on both bring the link up in 1,601 cycles
    test_train_lost_ready_once          Lanes into one half bad in its ready step once: active in
                                        attempt 1, one failed step
-   test_train_both_start_at_once       Requests on both halves in one cycle: 1,553 cycles, attempt 1
-   test_train_software_retrain         One-sided requests from each side: 1,793 cycles for the
-                                       requester, 1,519 from the peer's run trigger 35 cycles after
+   test_train_both_start_at_once       Requests on both halves in one cycle: 1,601 cycles, attempt 1
+   test_train_software_retrain         One-sided requests from each side: 1,861 cycles for the
+                                       requester, 1,567 from the peer's run trigger 35 cycles after
                                        the request, retrain events on both, map changes only when a
                                        map changed
    test_train_one_sided_gate           One-sided request with frames as the peer sends them: both
-                                       active once at 1,793 and 1,554 after the request, the peer's
+                                       active once at 1,861 and 1,602 after the request, the peer's
                                        training from cycle 35, one retrain and no failure each, 34
                                        counted errors on the peer and none on the requester, then
                                        100,000 cycles with no further event
    test_train_ready_lost_briefly       Lanes into A bad from 220 to 120 cycles before the end of the
-                                       reset training: B active in cycle 1,553 on A's READY, A one
-                                       ACTIVE copy later (1,792) in the same attempt, with frames as
+                                       reset training: B active in cycle 1,601 on A's READY, A one
+                                       ACTIVE copy later (1,860) in the same attempt, with frames as
                                        the peer sends them. No retrain, failure or counted error, then
                                        20,000 quiet cycles
    test_train_peer_frames_dead         Frames toward one half never good, TRAIN_RETRIES = 0: that
@@ -274,12 +298,26 @@ datasheet's section 8.7. The tests are listed below.
                                        one cycle counted once, errors spread over windows, 31 and 32
                                        in a row, retrain three cycles after the deciding error
    test_train_retries_exhausted        An unrepairable direction: TRAIN_RETRIES + 1 failures, both
-                                       down with their events, a request on one half goes down again
-                                       on the peer's DOWN without a failed step, requests on both
-                                       train in 1,553 cycles, TRAIN_RETRIES = 0
+                                       down with their events. A request on the other half goes down
+                                       again on the peer's DOWN without a failed step, because the
+                                       peer went down on its own retries and cleared its rejoin flag.
+                                       Requests on both train in 1,601 cycles, TRAIN_RETRIES = 0
    test_train_down_one_side            A half uses up its retries while its peer, which cannot hear
                                        it, trains on its own run trigger, and the peer goes down on
                                        the announced DOWN once the lanes recover
+   test_train_requests_apart           Both halves down, then requests on the two halves 100 and
+                                       1,000 cycles apart in either order: the first half goes down
+                                       again and joins the second request's attempt from down, active
+                                       1,602 cycles after the second request (TRAIN_CYCLES 1,551),
+                                       the second half after 1,861, with no retrain or failed step
+   test_train_no_copy_inside_map       Half B's receive map holds the groups that formed a false
+                                       TRAIN inside long messages in the earlier message format:
+                                       requests on both halves into attempts 1 to 9, the last with
+                                       TRAIN_RETRIES = 0, each active in 1,601 cycles
+   test_train_one_sided_threshold      One-sided requests with ERR_THRESHOLD 1 to 32 on the peer:
+                                       from 2 up the cycles of the default case (peer 1,602 and
+                                       requester 1,861 after the request), and at 1 the peer at 1,601
+                                       and the requester at 1,605
    test_train_stale_map                The counterexample of section 13.7: the new map is used
    test_train_random_disturbance       Ten rounds of random bad lanes, maps, failed windows and
                                        requests, then clean lanes: the pair settles both active or
