@@ -15,8 +15,9 @@ and the assertions.
 ====================
 
 The transmitter serializes the message on ``msg_i`` from a shift register of
-the 203 message bits and a serial CRC-16 register, and drives all four lanes
-from one output register each. A bit index runs through the copy. Within the
+the 207 body bits (kind, form, attempt and map) and a serial CRC-16
+register, and drives all four lanes from one output register each. A bit
+index runs through the copy. Within the
 body a block count inserts a framing zero after every 16 body bits and
 after the last one, and the CRC register takes every body bit that is sent,
 the framing zeros included. The CRC field and the final zero follow.
@@ -24,19 +25,19 @@ the framing zeros included. The CRC field and the final zero follow.
 copy in flight. At the end of every copy the transmitter starts the next
 copy of ``msg_i``, which must not change between two ``send_i`` pulses.
 
-Each receiver lane registers its pin and shifts it into a 251-bit register.
+Each receiver lane registers its pin and shifts it into a 255-bit register.
 A fifth register takes the bitwise vote of the four registered pins (at
 least three of four, lane 0 on a tie). Each of the five has two rolling CRC
-registers, which hold the CRC over the newest 24 and the newest 232 bits,
+registers, which hold the CRC over the newest 28 and the newest 236 bits,
 the check ranges of the short and long form without the final zero. Every
 cycle a bit enters each range and the oldest bit leaves it, and the leaving
 bit's share of the CRC is removed with a constant. The checks run in two
-stages. In the cycle before a copy's final zero reaches the end of the
-shift register, the register holds every other bit of the copy, and a
-window check per stream and form registers whether the sync word, the
-framing zeros of the body, the kind and the rolling CRC are good. In the
-next cycle the copy is good when that flag is set and the newest bit, the
-final zero, is low. The lowest lane with a good copy is registered on
+stages. In the cycle before a copy's final zero enters the shift register,
+the register holds every other bit of the copy, and a window check per
+stream and form registers whether the sync word, the form, the framing
+zeros of the body, the kind and the rolling CRC are good. In the next cycle
+the copy is good when that flag is set and the newest bit, the final zero,
+is low. The lowest lane with a good copy is registered on
 ``msg_o``, or the voted copy when no lane has one. The vote adds no cycle,
 so a message is taken in the same cycle from either source, three cycles
 after its last bit was on the pins as before.
@@ -162,9 +163,11 @@ count. In the down state a newer attempt number in a message is noted and
 announced at once in a new DOWN copy. A flag register holds the rejoin
 flag of the datasheet's section 8.4. It is set in reset and by a request
 that starts a training, and cleared on entering active and on a failed step
-that goes down. With the flag set, a newer message other than DOWN in the
-down state is taken as in the pattern step: a TRAIN starts and aligns the
-attempt, any other kind fails a step. A request in the same cycle wins.
+that goes down. With the flag set, a newer TRAIN in the down state starts
+and aligns that attempt as in the pattern step, and a newer DOWN in a
+training step starts the attempt after it. A request in the same cycle as
+such a TRAIN wins. The retry count is kept on entering down and cleared by
+a request there.
 
 2.3 Assertions
 --------------
