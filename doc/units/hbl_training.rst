@@ -307,12 +307,21 @@ datasheet's section 8.7. The tests are listed below.
                                        Requests on both train in 1,601 cycles, TRAIN_RETRIES = 0
    test_train_down_one_side            A half uses up its retries while its peer, which cannot hear
                                        it, trains on its own run trigger, and the peer goes down on
-                                       the announced DOWN once the lanes recover
+                                       the announced DOWN once the lanes recover. The half that gave
+                                       up never joins the peer's later attempts
    test_train_requests_apart           Both halves down, then requests on the two halves 100 and
                                        1,000 cycles apart in either order: the first half goes down
                                        again and joins the second request's attempt from down, active
                                        1,602 cycles after the second request (TRAIN_CYCLES 1,551),
                                        the second half after 1,861, with no retrain or failed step
+   test_train_step_floors              STEP_TIMEOUT written 0 with TRAIN_LEN = 256 before requests on
+                                       two down halves 1,000 cycles apart: the joined pattern step and
+                                       the map and ready steps end within the floors of TRAIN_LEN + 120
+                                       and 530, with no failed step
+   test_train_requests_on_down_copies  Both halves down eight apart, requests on both in the cycle of
+                                       the last bit of a DOWN copy of half B: half A takes that DOWN
+                                       in its training and starts the attempt after it instead of
+                                       going down, and both become active in that attempt
    test_train_no_copy_inside_map       Half B's receive map holds the groups that formed a false
                                        TRAIN inside long messages in the earlier message format:
                                        requests on both halves into attempts 1 to 9, the last with

@@ -1017,6 +1017,41 @@ async def test_train_requests_apart(dut):
     pair.finish()
 
 
+@cocotb.test()
+async def test_train_step_floors(dut):
+    """STEP_TIMEOUT written 0 with TRAIN_LEN = 256, so that the floors of
+    TRAIN_LEN + 120 and 530 are in use: the joined pattern step and the long
+    map and ready steps of two requests on down halves end in time."""
+    pair = Pair(dut, "step_floors")
+    pair.bench_maps = [random_map(pair.rng), random_map(pair.rng)]
+    for half in (A, B):
+        pair.set("train_retries", half, 0)
+        pair.set("step_timeout", half, 1500)
+    await pair.start()
+    await pair.wait_for(pair.both_active, 3 * TRAIN_CYCLES_REQUESTER, "both halves active")
+    pair.frames_bad[B] = 1
+    pair.apply()
+    await pair.wait_for(pair.both_down, 3000 + 2 * TRAIN_CYCLES_REQUESTER, "both halves down")
+    pair.frames_bad = [0, 0]
+    shorter = TRAIN_LEN - 256
+    for half in (A, B):
+        pair.set("train_len", half, 256)
+        pair.set("step_timeout", half, 0)
+    await pair.cycles(20)
+
+    mark = pair.cycle
+    await pair.pulse("retrain_req_i", [A])
+    await pair.cycles(999)
+    request = await pair.pulse("retrain_req_i", [B])
+    await pair.wait_for(pair.both_active, 3 * TRAIN_CYCLES_REQUESTER, "both halves active")
+    assert pair.first_active(B, request) == request + TRAIN_CYCLES_REQUESTER - shorter
+    assert pair.first_active(A, request) == request + TRAIN_CYCLES_JOIN_AT + TRAIN_CYCLES_JOINED - shorter
+    for half in (A, B):
+        assert pair.count("train_fail_o", half, mark) == 0, half
+    pair.check_maps()
+    pair.finish()
+
+
 async def down_half_apart(pair):
     """Both halves down with attempt numbers eight apart, after requests on
     one down half that the other could not hear."""
