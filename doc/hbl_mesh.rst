@@ -75,7 +75,7 @@ hop count from the root). The tests are listed below.
    ========================  ===================================================================
    mesh_uniform              Uniform random traffic of 2-to-8-flit packets with 30 % TREADY
                              backpressure. All checks of section 1.1, error-free.
-                             TRAIN_CYCLES of the root-column halves must read 1,554, the
+                             TRAIN_CYCLES of the root-column halves must read 1,602, the
                              training time out of reset of the link controller datasheet
                              (section 8.7), and every counter of theirs zero after the traffic
    mesh_first_cycle          Traffic offered from the first cycle out of reset while the links
