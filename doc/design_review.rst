@@ -294,6 +294,20 @@ review. The change of the training protocol for R1 was reviewed in the same
 way before its RTL, from the requirements, the datasheet and the change, and
 gave findings R12 to R15.
 
+A later change of the training protocol mends R5 and a down state in which
+each down half's DOWN message stopped the training that a request started on
+its peer, so that only two requests within about 80 cycles brought the link
+back. It frames the management messages so that a copy is found only where a
+whole message starts, and gives each half a rejoin flag with which a down
+half that was asked to train joins the peer's newer attempt (datasheet,
+sections 8.1 and 8.4). The change was reviewed before its RTL from the
+requirements, the datasheet and the change, which gave findings R16 to R19.
+The training model then amended the down-state rules: the retry count is
+kept in down, and a training half with the flag answers a newer DOWN with the
+next attempt instead of going down (datasheet, section 13). The amended rules
+were reviewed from the requirements, the datasheet with the change and the
+amendment after their RTL had been written, which gave findings R20 to R23.
+
 .. table:: Findings of the link controller review
 
    ===  ========================================  ========  ============================================  ==============================
@@ -311,8 +325,12 @@ gave findings R12 to R15.
         first training ends                                 layers (parameter of the half)                mesh test run
    R4   Attempt numbers exactly 8 apart make      Medium    At a distance of 8 the larger number is       test_train_attempts_half_apart
         each half ignore the other                          newer
-   R5   The sync word occurs inside 1,334 map     Low       None. Known issue of the datasheet            Not covered
-        sequences as a false TRAIN 0
+   R5   The sync word occurs inside 1,334 map     High      An 18-bit sync word of seventeen ones and a   Pair tests false_train_retries_0
+        sequences as a false TRAIN 0, and a                 zero, and a zero after every 16 body bits     and false_train_retries_3 (make
+        joined half then missed the real TRAIN              and after the CRC, so a copy is found only    -C dv/hbl test); hblmgmt unit
+        and took the link down                              where a whole message starts                  test (make -C dv/unit test
+                                                                                                          UNIT=hblmgmt);
+                                                                                                          test_train_no_copy_inside_map
    R6   Whether a joining half restarts its       Low       Datasheet states the restart                  Existing training tests
         pattern was open
    R7   Error window kind, clearing and the       Low       Tumbling windows, cleared outside active,     test_train_clean,
@@ -334,4 +352,28 @@ gave findings R12 to R15.
    R14  The one-sided figures and the trigger     Low       Trigger cycle counted from the check, so      test_train_one_sided_gate
         latency disagreed                                   1,520 and 34. ERR_THRESHOLD 1 worked by hand
    R15  Sections not updated for the gate         Low       Sections 7 to 10 and 13 edited                Datasheet text
+   R16  A down half that gave up rejoins the      Medium    The rejoin flag is cleared when a half gives  Training model, copies
+        peer's next attempt with fresh retries,             up and kept when it goes down on the peer's   rejoin_after_give_up and
+        so failed steps have no bound                       DOWN. The retry count is kept in down         fresh_retries;
+                                                                                                          test_train_down_one_side (make
+                                                                                                          -C dv/unit test UNIT=hbltrain)
+   R17  With STEP_TIMEOUT clamped, joined and     Medium    Floors of TRAIN_LEN + 120 and 530             test_train_step_floors (make -C
+        one-sided steps outlast the floors of                                                             dv/unit test UNIT=hbltrain)
+        TRAIN_LEN + 100 and 500
+   R18  A 3-bit error on one lane turns an        Medium    A 4-bit form field under the CRC, 0000 in     test_train_message_format (make
+        ACTIVE copy into a good DOWN, and the               the short form and 1111 in the long form      -C dv/unit test UNIT=hbltrain);
+        link goes down                                                                                    cex_forged_management_copy
+   R19  The rejoin case's training time was       Low       1,552 and 1,862 cycles in section 8.7         test_train_requests_apart (make
+        given as about 1,635 cycles                                                                       -C dv/unit test UNIT=hbltrain);
+                                                                                                          pair tests rejoin_*
+   R20  One lost TRAIN toward a down half with    Medium    None. A down half leaves down only on a       Not covered (known issue)
+        the flag leaves both halves down with               TRAIN, and the model checks progress only
+        both requests spent                                 without lost messages
+   R21  Whether a join from down keeps the        Low       Section 8.3 states that the count is kept,    Training model, copy
+        retry count read two ways                           as the model requires                         fresh_retries
+   R22  Section 13 still stated the old down      Medium    Section 13 rewritten for the rejoin flag      Datasheet text
+        rules and lacked the new copies                     and the requests apart
+   R23  With the peer down and flagged, the       Low       Section 8.4 states it; software reads         test_train_requests_apart (make
+        first request brings the link up and                STATUS before the second request              -C dv/unit test UNIT=hbltrain)
+        the second retrains it once more
    ===  ========================================  ========  ============================================  ==============================
