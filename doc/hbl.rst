@@ -770,6 +770,10 @@ it joins the attempt that the second request starts (section 8.7). Requests
 on two down halves whose DOWN copies are still on the lanes can each take
 the other's DOWN, which is newer than the half's new attempt when the
 numbers lie about 8 apart, and the second rule then keeps both training.
+When the other half is still down with its flag set from an earlier
+request, the first request alone brings the link up, and a second request
+that then reaches an active half starts one more training. Software
+therefore reads STATUS before it makes the second request.
 
 The flag is cleared on giving up so that the retries stay a bound. A half
 that gave up and rejoined with the peer's next attempt could fail again,
@@ -1654,7 +1658,13 @@ the datasheet was not changed.
 14 Limits and known issues
 ==========================
 
-No known issue of the link controller is open. The framing argument of
+A down half with its flag set joins only on a TRAIN. When the single TRAIN
+copy of the peer's attempt is lost, the down half notes the attempt from the
+PATTERN or MAP copies that follow and announces it, and the peer then goes
+down on its own attempt, so both halves end down with both software
+requests spent. The training model checks that the link comes up after
+requests on two down halves only without lost management messages (section
+13). No other known issue of the link controller is open. The framing argument of
 section 8.1 covers the streams that a transmitter sends, without bit errors.
 In a stream with bit errors a window that does not start a whole copy can
 still pass every check. One such case is a copy cut one bit before its
