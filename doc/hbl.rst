@@ -1131,23 +1131,26 @@ states have both halves down with any two attempt numbers and their DOWN
 messages on the lanes. They stand for requests on one down half whose
 messages were lost, each of which moves that half's number by
 TRAIN_RETRIES + 1, and by one with TRAIN_RETRIES written as 0, so any two
-numbers can meet. Each half sends its state on the management lanes as a
-stream that repeats its latest message, so a message can be overtaken by
+numbers can meet. Both rejoin flags are clear in these states, as after an
+active pair went down. Each half sends its state on the management lanes as
+a stream that repeats its latest message, so a message can be overtaken by
 the next one before the peer reads it, which is a lost message, or be read
 late. TRAIN goes out once per attempt and is then overtaken by PATTERN. A
 copy that fails its CRC-16 is dropped and changes nothing. Messages are
-taken as section 8.4 gives. A half joins a newer attempt only on its TRAIN,
-another kind of a newer attempt fails the step after that attempt, and
-PATTERN of the half's own attempt fails the step of a half that has not
-taken the peer's TRAIN. The pattern step of a half that took it ends with a
-map of its incoming direction (one of two) or with a failure, and every
-training step can time out at any moment. Frames flow only while both
-halves are active in one attempt, and a half may then take a good frame,
-which clears its retries and opens its error count. An active half with an
-open count can start a retrain on errors any number of times, and an active
-half that has taken no good frame can time out. Software can retrain each
-half once, an active half alone or both down halves in one cycle. Attempt
-numbers count modulo 16 and are compared exactly as section 8.3 gives.
+taken as section 8.4 gives, with the rejoin of rule 12. A half joins a newer
+attempt only on its TRAIN, another kind of a newer attempt fails the step
+after that attempt, and PATTERN of the half's own attempt fails the step of
+a half that has not taken the peer's TRAIN. The pattern step of a half that
+took it ends with a map of its incoming direction (one of two) or with a
+failure, and every training step can time out at any moment. Frames flow
+only while both halves are active in one attempt, and a half may then take
+a good frame, which clears its retries and opens its error count. An active
+half with an open count can start a retrain on errors any number of times,
+and an active half that has taken no good frame can time out. Software can
+retrain each half once, while it is active or while it is down, and the two
+down halves also in one cycle. A request on a down half can fall between
+any two steps of the other half. Attempt numbers count modulo 16 and are
+compared exactly as section 8.3 gives.
 
 The model has no cycles, so three timing facts are written as ordering
 rules. A copy is taken at most three cycles after its sender's message
@@ -1161,8 +1164,17 @@ attempt on its TRAIN, because that TRAIN was sent in the first 40 cycles of
 the attempt and no step of the attempt ends that early.
 
 TRAIN_RETRIES is 1 in ``hbl_training.base`` and 2 in
-``hbl_training.retries2``. The run at 2 has no error triggers and keeps the
-software request of each active half. The model checks the following.
+``hbl_training.retries2``. The run at 2 has no error triggers, and its
+requests fall on both down halves in one cycle. The run
+``hbl_training.lossless`` checks that requests on two down halves bring the
+link up. No message is lost in it (a half keeps its message on the lanes
+until the peer has taken it), every pattern step ends with a map, there are
+no error triggers, and a training step or an active half times out only in
+a state in which no other rule of either half can fire, that is, only while
+it waits for something that cannot come. It starts from reset and from both
+halves down with any two attempt numbers and either rejoin flag, and gives
+each half one request while active and another while down, in either order
+and at any distance. The model checks the following.
 
 * Two active halves use matching maps: each transmitter uses the map that its
   peer's receiver computed.
@@ -1175,7 +1187,8 @@ software request of each active half. The model checks the following.
   was in. An old message that wrapped to look newer would break this.
 * Every state from which no rule leads elsewhere has both halves active in
   one attempt or both down (deadlock check), and from every state such a
-  state can be reached (liveness).
+  state can be reached (liveness). In ``hbl_training.lossless`` only both
+  halves active in one attempt count, in both checks.
 * Between two retrain requests, error triggers or good frames the two
   halves fail at most 2(TRAIN_RETRIES + 1) steps in all, so the retries
   bound the attempts of a link that carries no frame. The runs reach this
@@ -1187,6 +1200,8 @@ software request of each active half. The model checks the following.
   link that never carries a frame. The run at TRAIN_RETRIES = 1 reaches
   this bound (cover point), and both runs reach an active half's time-out
   without a good frame.
+* A down half joins the peer's attempt, and in ``hbl_training.lossless``
+  both halves become active after requests on both (cover points).
 
 13.4 Rules
 ----------
@@ -1248,19 +1263,31 @@ The models fix the following rules.
     takes no good frame within the step time-out fails a step and keeps its
     count, so a pair whose frames never check good goes down.
 12. A half that gives up goes down and announces it, and a half that reads
-    the announcement goes down too. A down half ignores the peer's messages
-    and leaves down only on its own software request, so software requests
-    a retrain on both halves. While down, a half notes every newer attempt
-    number that it reads and announces the newest in its DOWN message, so
-    a peer still training in that attempt goes down at once. Its next
-    attempt is the one after the newest it has seen. Requests on both
-    halves in one cycle therefore start the same attempt, and a stale
-    message of the peer that is still on the lanes is older than it and
-    cannot stop it. A half counts errors toward a retrain only from the
-    first good frame of its activation, so a retrain trigger needs a peer
-    that was active in the same attempt. The announcement was needed for
-    progress before rule 16, and is now taken for speed. The copy without
-    it (``hbl_training.silent_down``, in ``hbl-variants``) passes, because
+    the announcement goes down too. While down, a half notes every newer
+    attempt number that it reads and announces the newest in its DOWN
+    message, so a peer still training in that attempt goes down at once.
+    A request on a down half starts the attempt after the newest it has
+    seen. Every half keeps a rejoin flag, which is set out of reset and by
+    every software request that starts a training. It is cleared when the
+    half becomes active and when the half gives up (a failed step with its
+    retries used up takes it down), and going down on the peer's DOWN
+    leaves it as it is. A down half whose flag is set joins a newer attempt
+    on the peer's TRAIN exactly as a training half does. A training half
+    whose flag is set and that takes a DOWN of a newer attempt starts the
+    attempt after that one instead of going down, with no failed step and
+    no retry counted, and a DOWN of its own attempt takes it down. A join
+    from down starts with the retry count that entering down cleared. This
+    cannot hand out fresh counts without a request, because a half with
+    the flag goes down only on a DOWN of its own attempt, sent by a peer
+    that is down itself. With these rules requests on the two down halves
+    bring the link up in either order and at any distance, while a half
+    that gave up, or whose activation ended without a good frame, stays
+    down until its own request. Section 13.8 gives the runs that fixed
+    each part. A half counts errors toward a retrain only from the first
+    good frame of its activation, so a retrain trigger needs a peer that
+    was active in the same attempt. The announcement was needed for progress before rule 16,
+    and is now taken for speed. The copy without it
+    (``hbl_training.silent_down``, in ``hbl-variants``) passes, because
     the peer then goes down on its own retries or on its time-out without a
     good frame.
 13. A half loads its transmit map from the peer's message of the current
@@ -1296,42 +1323,54 @@ also runs the copies of section 13.6. ``make model`` runs the same models
 and copies together with those of the node and the AXI5 network interface,
 and was not run for the table. Every run passes and reaches every cover
 point of its model. The machine was shared with other jobs, and the times
-depend on its load. The target ran at a load average of about 13 on eight
-cores and took 388 s in all, compilation and copies included. Each run is
-limited to five minutes, and a run that reaches the limit fails.
+depend on its load. The target ran at a load average of 7 to 9 on eight
+cores and took 621 s in all, compilation and copies included. The copy
+``hbl_training.down_on_newer_retries`` was added after that run and took
+41 s alone. Each run is limited to five minutes, and a run that reaches the
+limit fails.
 
 .. table:: Model runs
 
    =====================  ======================================  =========  ======
    Run                    Size                                    States     Time
    =====================  ======================================  =========  ======
-   hbl_link.base          3 credits and entries, numbers mod 8,     375,168  18 s
+   hbl_link.base          3 credits and entries, numbers mod 8,     375,168  17 s
                           counts mod 4, time-out 4
-   hbl_pipeline.base      3 slots, numbers mod 8, time-out 4        203,808  6 s
-   hbl_training.base      2 maps, TRAIN_RETRIES = 1, error          869,802  68 s
+   hbl_pipeline.base      3 slots, numbers mod 8, time-out 4        203,808  7 s
+   hbl_training.base      2 maps, TRAIN_RETRIES = 1, error        1,469,209  144 s
                           triggers without limit, one request
                           per half, attempts mod 16
-   hbl_training.retries2  2 maps, TRAIN_RETRIES = 2, no error     1,182,869  101 s
-                          triggers, one request per half,
+   hbl_training.retries2  2 maps, TRAIN_RETRIES = 2, no error       966,391  86 s
+                          triggers, one request per half on
+                          both down halves in one cycle,
                           attempts mod 16
+   hbl_training.lossless  2 maps, TRAIN_RETRIES = 1, no lost        116,677  12 s
+                          message, no error triggers, two
+                          requests per half, attempts mod 16
    =====================  ======================================  =========  ======
 
 The three copies that leave out a rule taken for speed, and the variant
 ``hbl_training.old_copy`` of section 13.3, are run by
-``make -C dv/murphi hbl-variants``, which is not part of ``make model``, and
-all pass. The training variants run at TRAIN_RETRIES = 1. The table gives
-their run at a load average of 10 to 13, which took 340 s in all.
+``make -C dv/murphi hbl-variants``, which is not part of ``make model``.
+The three copies pass, and ``hbl_training.old_copy`` fails with the rejoin
+of rule 12 (section 13.8). The training variants run at TRAIN_RETRIES = 1.
+In ``hbl_training.silent_down`` no half is ever down with its rejoin flag
+set, since only the peer's DOWN takes a half down without giving up, so
+its cover of a join from down is left out. The table gives the runs at a
+load average of 7 to 9.
 
 .. table:: Variant runs
 
-   ==========================  =========  ======
-   Run                         States     Time
-   ==========================  =========  ======
-   hbl_link.no_resume_rewind     445,952  23 s
-   hbl_training.map_only         794,679  67 s
-   hbl_training.silent_down      812,656  73 s
-   hbl_training.old_copy       1,669,122  143 s
-   ==========================  =========  ======
+   ==========================  =========  ======  ==========================
+   Run                         States     Time    Result
+   ==========================  =========  ======  ==========================
+   hbl_link.no_resume_rewind     445,952  26 s    Pass
+   hbl_training.map_only       1,367,864  120 s   Pass
+   hbl_training.silent_down    1,348,209  112 s   Pass
+   hbl_training.old_copy         408,276  17 s    Fails the bound of
+                                                  2(TRAIN_RETRIES + 1)
+                                                  failed steps
+   ==========================  =========  ======  ==========================
 
 13.6 Copies that must fail
 --------------------------
@@ -1344,7 +1383,11 @@ first error found does not depend on thread timing. The training copies run
 at TRAIN_RETRIES = 1. Since the training model counts attempts modulo 16,
 the copy ``bad_copy`` meets the join check first, where it met the bound on
 the attempt distance, which the model no longer has. The copy ``no_half_tie``
-fails in the start state with both halves down 8 apart.
+fails in the start state with both halves down 8 apart. The copies
+``no_rejoin`` and ``down_on_newer`` change ``hbl_training.lossless``, and
+``no_rejoin`` starts both halves down in one attempt, as after an active
+pair went down. Its deadlock is the fault that the rejoin mends (section
+13.8).
 
 .. table:: Copies that must fail
 
@@ -1384,6 +1427,19 @@ fails in the start state with both halves down 8 apart.
    hbl_training.no_half_tie              Of two attempt numbers exactly 8     Invariant "halves in different
                                          apart neither is newer               attempts agree which one is
                                                                               newer"
+   hbl_training.no_rejoin                No rejoin flag, so a down half       Deadlock
+                                         never joins
+   hbl_training.always_rejoin            A down half joins a newer TRAIN      Invariant "at most FAIL_BOUND
+                                         without its rejoin flag              failed steps between retrain
+                                                                              requests or good frames"
+   hbl_training.rejoin_after_give_up     A half that gives up keeps its       Invariant "at most FAIL_BOUND
+                                         rejoin flag                          failed steps between retrain
+                                                                              requests or good frames"
+   hbl_training.down_on_newer            A half with its rejoin flag goes     Deadlock
+                                         down on a DOWN of a newer attempt
+   hbl_training.down_on_newer_retries    The same change in the base run      Invariant "at most FAIL_BOUND
+                                                                              failed steps between retrain
+                                                                              requests or good frames"
    ====================================  ===================================  ===================================
 
 13.7 Counterexamples as tests
@@ -1449,6 +1505,22 @@ the bond model dropping the named frames.
 * One-sided retrain. A request reaches one half only. The peer starts its
   own training on its run trigger, both halves become active once, and no
   further retrain follows while frames flow.
+* Requests on two down halves far apart in time. Both halves are active in
+  one attempt and go down (half B sends DOWN, half A goes down on it, and
+  half A's DOWN takes half B down). Requests then reach half A and half B
+  100 and 1,000 cycles apart, in both orders. Half A goes down on half B's
+  DOWN of its attempt and must join half B's attempt on its TRAIN, and both
+  halves must become active.
+* Requests on two down halves in one cycle with numbers far apart. Both
+  halves are down 8 attempts apart (the management lanes toward one half
+  are lost while it is requested, then restored), and both halves are
+  requested within a few cycles, before either has taken the other's DOWN.
+  Each half takes the other's DOWN of a newer attempt and must restart
+  after it instead of going down, and both halves must become active.
+* A half that gave up. One half uses up its retries while the other is
+  still training in a newer attempt. The half that gave up must stay down
+  when the other's next TRAIN arrives, and come up only on its own
+  request.
 
 13.8 Limits of the models
 -------------------------
@@ -1480,10 +1552,19 @@ that counts errors triggers within 35 cycles and one that does not yet
 count them times out before the half's own later pattern step can. And a
 half puts each new message on its lanes before its next step ends, so its
 lane never holds a message older than its last step, which the peer can
-still miss. Requests on one down half are not modelled one by one. Their
-outcome, both halves down with any two attempt numbers, is a start state,
-and the requests that follow are on both halves in one cycle, as section
-8.4 asks. In ``make model`` no step on a timer or a request falls in the
+still miss. Requests on one down half whose messages are lost are not
+modelled one by one. Their outcome, both halves down with any two attempt
+numbers, is a start state. Each half takes one request in
+``hbl_training.base``, while active or while down, and the run at
+TRAIN_RETRIES = 2 has only requests on both down halves in one cycle. Only
+``hbl_training.lossless`` gives a half a request while active and another
+while down. That run has no lost
+message, no unrepairable map and no error trigger, so it shows that
+requests on two down halves bring the link up, and not that they do so
+while messages are still lost, where the other runs allow both halves to
+end down. It does not start from an active pair that goes down, since
+nothing takes a pair down without a loss, and its down start states stand
+for that case. In ``make model`` no step on a timer or a request falls in the
 three cycles after the peer's message changed. The variant
 ``hbl_training.old_copy`` allows it at TRAIN_RETRIES = 1 and passes, and no
 run allows it at 2. The run at TRAIN_RETRIES = 2 has no error triggers. No
@@ -1522,6 +1603,63 @@ of the peer's join on the half's own TRAIN, which goes out in the first 40
 cycles of an attempt, while no step of an attempt can time out before 500
 cycles (section 8.3). The ordering rules of section 13.3 exclude it, and
 the datasheet was not changed.
+
+Before the rejoin flag, a down half stopped every training that its peer
+started, and the run without losses deadlocks without it (copy
+``hbl_training.no_rejoin``). From both halves down in attempt n, a request
+on half A starts n + 1, half B notes it and announces it in its DOWN, and
+half A goes down. A request on half B then starts n + 2 and half A does the
+same to it. Only requests close enough together for each half to take the
+other's TRAIN brought the link up.
+
+The rejoin was first checked with the flag alone, cleared only on becoming
+active. The base run then failed the bound of four failed steps with five. Out of reset, half A
+misses half B's TRAIN of attempt 0 and fails on its PATTERN into attempt 1,
+and half B misses A's TRAIN of 1 and fails into 2. Half A times out in 1
+with its retry used and goes down with its flag set, joins 2 on B's TRAIN
+with a fresh count, and fails again, and half B then fails its last step.
+Two halves with the flag could hand each other fresh counts in this way, so
+a larger bound was not sought. Clearing the flag on giving up, without the
+restart on a newer DOWN, fails the same bound (copy
+``hbl_training.down_on_newer_retries``). From both halves down in
+attempts 6 and 15 and requests in one cycle, each half takes the other's
+DOWN of a newer attempt, goes down with its count cleared and joins the
+other's next attempt afresh. The restart without the clearing fails it
+too (copy ``hbl_training.rejoin_after_give_up``), because a half that gave
+up joins again and fails once more. Without the flag (copy
+``hbl_training.always_rejoin``) a half that gave up joins the peer's next
+attempt and fails again in the same way. This is the loop of a half whose
+frames never check good in the form in which the peer's next attempt
+follows a failed step. In the form in which it follows the peer's run
+trigger, every good frame of the peer clears the ghost counts, so neither
+bound of section 13.3 sees that loop. A bound on the time-outs of one half
+without a good frame would, but it nearly doubled the state count of the base run
+and was left out.
+
+The run without losses then found both halves down after requests in one
+cycle. From both halves down in attempts 0 and 8, the requests start
+attempts 1 and 9. Half A takes B's DOWN of 8 and half B takes A's DOWN of 0,
+each newer than the taker's attempt, both go down, and both requests are
+spent. Requests in one cycle therefore start one attempt only on halves
+that have taken each other's DOWN, with or without the flag. The restart on
+a newer DOWN of rule 12 mends it, and the copy without it
+(``hbl_training.down_on_newer``) deadlocks in the run without losses.
+
+With the rejoin, the variant ``hbl_training.old_copy`` fails the bound of
+four failed steps with five, and it was not run past that first error.
+From both halves down in attempts 0 and 2 and requests in one cycle, half
+A's pattern step of attempt 1 times out into attempt 2 while half B's DOWN
+of 2 can still be taken. Half A takes it as a DOWN of its own attempt,
+goes down with its flag set and its count cleared, and joins B's attempt 3
+with a fresh count. With requests in one cycle this cannot happen, because
+A's step began in the cycle of the request and times out no earlier than
+500 cycles later. With requests apart it needs half A to lose every DOWN
+copy of half B for a whole step and to time out within three cycles of B's
+request. A trial copy that keeps the retry count on entering down fails
+first on matching maps instead, in a run in which a half restarts on an
+old DOWN copy, and that run was not analysed further. A timer step or a
+request within three cycles of the peer's message change is therefore not
+checked with the rejoin, and the pair tests must cover it.
 
 14 Limits and known issues
 ==========================

@@ -26,7 +26,8 @@ FULL_TIME_LIMIT ?= 14400
 HBL_PASS_RUNS := hbl_link.base \
                  hbl_pipeline.base \
                  hbl_training.base \
-                 hbl_training.retries2
+                 hbl_training.retries2 \
+                 hbl_training.lossless
 
 # Copies without a rule that was taken for speed alone. They must pass, and
 # stay out of make model to keep it short.
@@ -49,7 +50,12 @@ HBL_FAIL_RUNS := hbl_link.short_flit_bound \
                  hbl_training.any_attempt \
                  hbl_training.reset_on_active \
                  hbl_training.ungated_trigger \
-                 hbl_training.no_half_tie
+                 hbl_training.no_half_tie \
+                 hbl_training.no_rejoin \
+                 hbl_training.always_rejoin \
+                 hbl_training.rejoin_after_give_up \
+                 hbl_training.down_on_newer \
+                 hbl_training.down_on_newer_retries
 
 PASS_RUNS := epoch_barrier.base \
              drain_pipeline.mesh221 \
@@ -121,13 +127,27 @@ config.send_after_rewind      := $(call SET,REWIND_BEATS_SEND,false)
 config.map_only               := $(call SET,MAP_WITH_READY,false)
 config.bad_copy               := $(call SET,CHECK_COPIES,false)
 config.any_attempt            := $(call SET,CHECK_ATTEMPT,false)
-config.silent_down            := $(call SET,ANNOUNCE_DOWN,false)
+config.silent_down            := $(call SET,ANNOUNCE_DOWN,false) \
+                                 -e '/^cover "a down half joined/,/^$$/d'
 config.reset_on_active        := $(call SET,RESET_ON_GOOD_FRAME,false)
 config.ungated_trigger        := $(call SET,GATE_ERRORS,false)
 config.retries2               := $(call SET,RETRIES,2) $(call SET,ERROR_TRIGGERS,false) \
+                                 $(call SET,ACTIVE_REQUEST,false) $(call SET,ONE_DOWN_REQUEST,false) \
                                  -e '/^cover "error triggers reach/,/^$$/d'
 config.old_copy               := $(call SET,STEP_ON_OLD_COPY,true)
 config.no_half_tie            := $(call SET,NEWER_AT_HALF,false)
+config.lossless               := $(call SET,LOSSLESS,true) $(call SET,ERROR_TRIGGERS,false) \
+                                 $(call SET,DOWN_REQUEST,true) $(call SET,START_FLAGS,true) \
+                                 -e '/^cover "failed steps reach/,/^$$/d' \
+                                 -e '/^cover "error triggers reach/,/^$$/d' \
+                                 -e '/^cover "an active half timed out/,/^$$/d'
+config.no_rejoin              := $(config.lossless) $(call SET,JOIN_FROM_DOWN,false) \
+                                 $(call SET,RESTART_ON_NEWER_DOWN,false) \
+                                 -e 's/placed ? second : first)/first)/'
+config.always_rejoin          := $(call SET,JOIN_NEEDS_REQUEST,false)
+config.rejoin_after_give_up   := $(call SET,GIVE_UP_CLEARS_REJOIN,false)
+config.down_on_newer          := $(config.lossless) $(call SET,RESTART_ON_NEWER_DOWN,false)
+config.down_on_newer_retries  := $(call SET,RESTART_ON_NEWER_DOWN,false)
 
 expect.drop_not_boundary := liveness property "drain confirmed" violated
 expect.no_output_stage   := invariant "drained only when the old set is empty" failed
@@ -157,6 +177,11 @@ expect.any_attempt            := peer active in an attempt never joined
 expect.reset_on_active        := invariant "at most FAIL_BOUND failed steps between retrain requests or good frames" failed
 expect.ungated_trigger        := invariant "at most TRIGGER_BOUND error triggers between good frames" failed
 expect.no_half_tie            := invariant "halves in different attempts agree which one is newer" failed
+expect.no_rejoin              := deadlock
+expect.always_rejoin          := invariant "at most FAIL_BOUND failed steps between retrain requests or good frames" failed
+expect.rejoin_after_give_up   := invariant "at most FAIL_BOUND failed steps between retrain requests or good frames" failed
+expect.down_on_newer          := deadlock
+expect.down_on_newer_retries  := invariant "at most FAIL_BOUND failed steps between retrain requests or good frames" failed
 
 deadlock.epoch_barrier  := stuttering
 deadlock.drain_pipeline := stuck
@@ -201,7 +226,8 @@ $(LONG_RUNS:%=$(BUILD)/%.c):    THREADS    = $(FULL_THREADS)
 $(LONG_RUNS:%=$(BUILD)/%.pass): TIME_LIMIT = $(FULL_TIME_LIMIT)
 $(LONG_RUNS:%=$(BUILD)/%.pass): RUN_LIMIT  = prlimit --as=$(FULL_MEMORY)
 
-$(BUILD)/%.m: $$(call model,$$*).m | $(BUILD)
+# A run's copy of its model depends on this file too, which holds its config
+$(BUILD)/%.m: $$(call model,$$*).m Makefile | $(BUILD)
 	sed -e '1s/^//' $(config.$(call config,$*)) $< > $@
 
 $(BUILD)/%.c: $(BUILD)/%.m

@@ -19,7 +19,10 @@
 -- errors only after its first good frame, so only then can it start a
 -- retrain on errors, which it may do any number of times. An active half
 -- that takes no good frame can time out. Software can retrain each half
--- once, an active half alone or both down halves in one cycle.
+-- once, while it is active or while it is down, a down half alone or in
+-- one cycle with the other. A down half that was asked to train, and has
+-- neither become active nor given up since, joins the peer's newer attempt
+-- on its TRAIN.
 
 const
   NUM_MAPS : 2;
@@ -28,12 +31,29 @@ const
   GEN_MOD  : 16;
 
   -- Error triggers while active. The run at two retries leaves them out to
-  -- stay within its time, and keeps one software request per active half.
+  -- stay within its time.
   ERROR_TRIGGERS : true;
 
   -- A step on a timer or a request may fall in the cycles in which the
   -- peer's old copy can still be taken. Left out of make model for speed.
   STEP_ON_OLD_COPY : false;
+
+  -- Run without lost messages and without unrepairable maps, in which a
+  -- step or an active half times out only when no other rule of either
+  -- half can fire. Every end state must then have both halves active.
+  LOSSLESS : false;
+
+  -- Requests while active, on one down half alone, and a request of its
+  -- own for a down half besides the one that an active or down half can
+  -- take. The run at two retries requests both down halves in one cycle
+  -- only, to stay within its time.
+  ACTIVE_REQUEST   : true;
+  ONE_DOWN_REQUEST : true;
+  DOWN_REQUEST     : false;
+
+  -- Down start states with the rejoin flags in every combination, and not
+  -- only clear as after an active pair went down
+  START_FLAGS : false;
 
   -- Failed steps of both halves between two retrain requests, triggers or
   -- good frames: each half fails at most RETRIES + 1 times before it is
@@ -51,13 +71,20 @@ const
   -- half that does not announce it, whose peer then goes down on its own
   -- retries or on the time-out without a good frame. NEWER_AT_HALF is the
   -- larger number winning at a distance of exactly half the modulus.
-  CHECK_COPIES        : true;
-  CHECK_ATTEMPT       : true;
-  ANNOUNCE_DOWN       : true;
-  MAP_WITH_READY      : true;
-  RESET_ON_GOOD_FRAME : true;
-  GATE_ERRORS         : true;
-  NEWER_AT_HALF       : true;
+  -- JOIN_FROM_DOWN and the three rules after it are the rejoin of a down
+  -- half: only with its flag, not after giving up, and a restart instead
+  -- of down on a newer DOWN.
+  CHECK_COPIES          : true;
+  CHECK_ATTEMPT         : true;
+  ANNOUNCE_DOWN         : true;
+  MAP_WITH_READY        : true;
+  RESET_ON_GOOD_FRAME   : true;
+  GATE_ERRORS           : true;
+  NEWER_AT_HALF         : true;
+  JOIN_FROM_DOWN        : true;
+  JOIN_NEEDS_REQUEST    : true;
+  GIVE_UP_CLEARS_REJOIN : true;
+  RESTART_ON_NEWER_DOWN : true;
 
 type
   half_t  : scalarset(2);
@@ -82,20 +109,24 @@ type
     map   : map_t;
   end;
 
-  -- A down half holds in gen the newest attempt it has noted
+  -- A down half holds in gen the newest attempt it has noted. Trigger
+  -- counts the requests left, and down_request the separate one left for
+  -- the down state.
   half_rec_t : record
-    state     : state_t;
-    gen       : gen_t;
-    announced : boolean;
-    aligned   : boolean;
-    retries   : 0..RETRIES;
-    rx_map    : map_t;
-    has_tx    : boolean;
-    tx_map    : map_t;
-    trigger   : 0..TRIGGERS;
-    good      : boolean;
-    change    : change_t;
-    crossed   : boolean;
+    state        : state_t;
+    gen          : gen_t;
+    announced    : boolean;
+    aligned      : boolean;
+    retries      : 0..RETRIES;
+    rx_map       : map_t;
+    has_tx       : boolean;
+    tx_map       : map_t;
+    rejoin       : boolean;
+    trigger      : 0..TRIGGERS;
+    down_request : boolean;
+    good         : boolean;
+    change       : change_t;
+    crossed      : boolean;
   end;
 
 var
@@ -106,9 +137,11 @@ var
   -- retrain request or good frame
   fails    : 0..FAIL_BOUND+1;
   triggers : 0..TRIGGER_BOUND+1;
-  -- Ghost flag for the cover of the no-good-frame time-out, held only
-  -- until the next message is sent
+  -- Ghost flags for covers, held only until the next message is sent
   no_frame_fail : boolean;
+  down_join     : boolean;
+  -- The peer took the copy on the lane, in the run without losses
+  taken    : array [half_t] of boolean;
 
 -- ----------------------------------------------------------------------------
 -- Messages
@@ -273,104 +306,133 @@ end;
 -- ----------------------------------------------------------------------------
 -- Half state machine
 -- ----------------------------------------------------------------------------
-procedure start(h: half_t; g: gen_t);
+-- The steps work on a copy of a half, so that a guard can ask what a
+-- message would change
+procedure start(var r: half_rec_t; g: gen_t);
 begin
-  halves[h].state := PATTERN;
-  halves[h].gen := g;
-  halves[h].announced := false;
-  halves[h].aligned := false;
-  undefine halves[h].rx_map;
-  halves[h].has_tx := false;
-  undefine halves[h].tx_map;
-  halves[h].good := false;
+  r.state := PATTERN;
+  r.gen := g;
+  r.announced := false;
+  r.aligned := false;
+  undefine r.rx_map;
+  r.has_tx := false;
+  undefine r.tx_map;
+  r.good := false;
 end;
 
-procedure go_down(h: half_t; g: gen_t);
+procedure go_down(var r: half_rec_t; g: gen_t);
 begin
-  halves[h].state := DOWN;
-  halves[h].gen := g;
-  undefine halves[h].announced;
-  undefine halves[h].aligned;
-  halves[h].retries := 0;
-  undefine halves[h].rx_map;
-  halves[h].has_tx := false;
-  undefine halves[h].tx_map;
-  halves[h].good := false;
+  r.state := DOWN;
+  r.gen := g;
+  undefine r.announced;
+  undefine r.aligned;
+  r.retries := 0;
+  undefine r.rx_map;
+  r.has_tx := false;
+  undefine r.tx_map;
+  r.good := false;
 end;
 
 -- A failed step starts the attempt after g until the retries are used up,
 -- and then takes the half down in attempt g. A step fails in attempt g of
 -- a newer message, or in the half's own.
-procedure fail_after(h: half_t; g: gen_t);
+procedure fail_after(var r: half_rec_t; g: gen_t);
+begin
+  if r.retries = RETRIES then
+    if GIVE_UP_CLEARS_REJOIN then
+      r.rejoin := false;
+    end;
+    go_down(r, g);
+  else
+    r.retries := r.retries + 1;
+    start(r, next_gen(g));
+  end;
+end;
+
+procedure count_fail();
 begin
   if fails <= FAIL_BOUND then
     fails := fails + 1;
-  end;
-  if halves[h].retries = RETRIES then
-    go_down(h, g);
-  else
-    halves[h].retries := halves[h].retries + 1;
-    start(h, next_gen(g));
   end;
 end;
 
 procedure fail(h: half_t);
 begin
-  fail_after(h, halves[h].gen);
+  count_fail();
+  fail_after(halves[h], halves[h].gen);
 end;
 
-procedure take(h: half_t; m: message_t; var joined: boolean);
+procedure take(var r: half_rec_t; m: message_t;
+               var joined: boolean; var failed: boolean; var rejoined: boolean);
 begin
   joined := false;
-  -- A half that is down waits for its own software request. It notes newer
-  -- attempt numbers and announces the newest in its DOWN message, and its
-  -- next attempt follows the newest, so that a stale message of the peer
-  -- cannot stop it.
-  if halves[h].state = DOWN then
-    if newer(m.gen, halves[h].gen) then
-      halves[h].gen := m.gen;
+  failed := false;
+  rejoined := false;
+
+  -- A down half waits for its own software request. It notes newer attempt
+  -- numbers and announces the newest in its DOWN message, and its next
+  -- attempt follows the newest, so that a stale message of the peer cannot
+  -- stop it. A half that was asked to train, and has neither been active
+  -- nor given up since, joins a newer attempt on its TRAIN instead.
+  if r.state = DOWN then
+    if newer(m.gen, r.gen) then
+      if JOIN_FROM_DOWN & (r.rejoin | !JOIN_NEEDS_REQUEST) & m.kind = TRAIN then
+        start(r, m.gen);
+        r.aligned := true;
+        joined := true;
+        rejoined := true;
+      else
+        r.gen := m.gen;
+      end;
     end;
     return;
   end;
 
   -- Older attempts are ignored
-  if CHECK_ATTEMPT & older(m.gen, halves[h].gen) then
+  if CHECK_ATTEMPT & older(m.gen, r.gen) then
     return;
   end;
 
-  -- The peer went down
+  -- The peer went down. A half that was asked to train and takes a DOWN of
+  -- a newer attempt starts the attempt after it instead, without a retry.
   if m.kind = DOWN_MSG then
-    go_down(h, m.gen);
+    if RESTART_ON_NEWER_DOWN & r.rejoin & newer(m.gen, r.gen) then
+      start(r, next_gen(m.gen));
+    else
+      go_down(r, m.gen);
+    end;
     return;
   end;
 
   -- A newer attempt is joined on its TRAIN. Without it the peer's pattern
   -- cannot be checked, so the step fails after the newer attempt.
-  if newer(m.gen, halves[h].gen) then
+  if newer(m.gen, r.gen) then
     if m.kind = TRAIN then
-      start(h, m.gen);
-      halves[h].aligned := true;
+      start(r, m.gen);
+      r.aligned := true;
       joined := true;
     else
       assert m.kind != ACTIVE_MSG "peer active in an attempt never joined";
-      fail_after(h, m.gen);
+      failed := true;
+      fail_after(r, m.gen);
     end;
     return;
   end;
 
   -- Messages of the half's own attempt
-  if halves[h].state = ACTIVE then
+  if r.state = ACTIVE then
     return;
   end;
 
   -- Announcement and pattern
   if m.kind = TRAIN | m.kind = PATTERN_MSG then
-    if halves[h].state = PATTERN then
-      if !halves[h].aligned then
+    if r.state = PATTERN then
+      if !r.aligned then
         if m.kind = TRAIN then
-          halves[h].aligned := true;
+          r.aligned := true;
         else
-          fail(h);
+          failed := true;
+          fail_after(r, r.gen);
         end;
       end;
     end;
@@ -378,18 +440,18 @@ begin
   end;
 
   -- The peer's map, and its ready
-  if !isundefined(m.map)
-     & (halves[h].state = PATTERN | halves[h].state = MAPPED) then
-    halves[h].has_tx := true;
-    halves[h].tx_map := m.map;
+  if !isundefined(m.map) & (r.state = PATTERN | r.state = MAPPED) then
+    r.has_tx := true;
+    r.tx_map := m.map;
   end;
-  if halves[h].state = MAPPED & halves[h].has_tx then
-    halves[h].state := READY;
+  if r.state = MAPPED & r.has_tx then
+    r.state := READY;
   end;
-  if halves[h].state = READY & (m.kind = READY_MSG | m.kind = ACTIVE_MSG) then
-    halves[h].state := ACTIVE;
+  if r.state = READY & (m.kind = READY_MSG | m.kind = ACTIVE_MSG) then
+    r.state := ACTIVE;
+    r.rejoin := false;
     if !RESET_ON_GOOD_FRAME then
-      halves[h].retries := 0;
+      r.retries := 0;
     end;
   end;
 end;
@@ -405,12 +467,92 @@ procedure receive(h: half_t; m: message_t);
 var
   before: message_t;
   joined: boolean;
+  failed: boolean;
+  rejoined: boolean;
 begin
   before := message(h);
-  take(h, m, joined);
+  take(halves[h], m, joined, failed, rejoined);
+  if failed then
+    count_fail();
+  end;
+  if rejoined then
+    down_join := true;
+  end;
+  if LOSSLESS & same(m, lane[peer(h)]) then
+    taken[peer(h)] := true;
+  end;
   if !same(before, message(h)) then
     changed(h, joined & STEP_ON_OLD_COPY ? BY_JOIN : BY_MESSAGE);
   end;
+end;
+
+-- ----------------------------------------------------------------------------
+-- Progress without a time-out
+-- ----------------------------------------------------------------------------
+function same_flag(a: boolean; b: boolean): boolean;
+begin
+  if isundefined(a) | isundefined(b) then
+    return isundefined(a) & isundefined(b);
+  end;
+  return a = b;
+end;
+
+function same_map(a: map_t; b: map_t): boolean;
+begin
+  if isundefined(a) | isundefined(b) then
+    return isundefined(a) & isundefined(b);
+  end;
+  return a = b;
+end;
+
+function same_half(a: half_rec_t; b: half_rec_t): boolean;
+begin
+  return a.state = b.state & a.gen = b.gen & a.retries = b.retries
+         & same_flag(a.announced, b.announced) & same_flag(a.aligned, b.aligned)
+         & same_map(a.rx_map, b.rx_map) & a.has_tx = b.has_tx
+         & same_map(a.tx_map, b.tx_map) & a.rejoin = b.rejoin
+         & a.good = b.good;
+end;
+
+-- Taking the copy on the peer's lane changes the half
+function take_moves(h: half_t): boolean;
+var
+  r: half_rec_t;
+  joined: boolean;
+  failed: boolean;
+  rejoined: boolean;
+begin
+  r := halves[h];
+  take(r, lane[peer(h)], joined, failed, rejoined);
+  return failed | !same_half(r, halves[h]);
+end;
+
+function may_send(h: half_t): boolean;
+begin
+  return !same(lane[h], message(h))
+         & !(!ANNOUNCE_DOWN & halves[h].state = DOWN)
+         & (!LOSSLESS | taken[h] | !lane[h].valid);
+end;
+
+-- A rule of either half other than a time-out, an error trigger or a
+-- request can fire
+function can_move(): boolean;
+begin
+  return exists h: half_t do
+    may_send(h)
+    | (halves[h].state = PATTERN & !halves[h].announced & sent(h))
+    | (may_take(h) & (!taken[peer(h)] | take_moves(h)))
+    | (halves[h].state = PATTERN & stepping(h) & halves[h].aligned)
+    | (active(h) & active(peer(h)) & halves[h].gen = halves[peer(h)].gen
+       & !halves[h].good)
+  end;
+end;
+
+-- A time-out falls at any moment, and in the run without losses only
+-- where nothing else can happen
+function may_time_out(): boolean;
+begin
+  return !LOSSLESS | !can_move();
 end;
 
 -- ----------------------------------------------------------------------------
@@ -421,7 +563,11 @@ begin
   settled := false;
   fails := 0;
   triggers := 0;
+  for h: half_t do
+    taken[h] := false;
+  end;
   no_frame_fail := false;
+  down_join := false;
 end;
 
 startstate "reset"
@@ -430,7 +576,9 @@ begin
     undefine halves[h];
     halves[h].retries := 0;
     halves[h].trigger := TRIGGERS;
-    start(h, 0);
+    halves[h].down_request := DOWN_REQUEST;
+    halves[h].rejoin := true;
+    start(halves[h], 0);
     undefine lane[h];
     lane[h].valid := false;
     changed(h, BY_TIME);
@@ -438,10 +586,13 @@ begin
   clear_ghosts();
 end;
 
--- Both halves down in any two attempts. Requests on one down half whose
--- messages are lost move its number by TRAIN_RETRIES + 1 each, and with
--- TRAIN_RETRIES written as 0 by one, so any two numbers can meet.
-ruleset first: gen_t; second: gen_t do
+-- Both halves down in any two attempts, each with or without its rejoin
+-- flag. Requests on one down half whose messages are lost move its number
+-- by TRAIN_RETRIES + 1 each, and with TRAIN_RETRIES written as 0 by one,
+-- so any two numbers can meet. A pair that was active and went down has
+-- both flags clear.
+ruleset first: gen_t; second: gen_t; first_rejoin: boolean;
+        second_rejoin: boolean do
   startstate "both down"
   var
     placed: boolean;
@@ -450,7 +601,10 @@ ruleset first: gen_t; second: gen_t do
     for h: half_t do
       undefine halves[h];
       halves[h].trigger := TRIGGERS;
-      go_down(h, placed ? second : first);
+      halves[h].down_request := DOWN_REQUEST;
+      halves[h].rejoin := START_FLAGS & (placed ? second_rejoin : first_rejoin);
+      halves[h].retries := 0;
+      go_down(halves[h], placed ? second : first);
       placed := true;
       undefine lane[h];
       lane[h].valid := false;
@@ -465,17 +619,19 @@ end;
 -- ----------------------------------------------------------------------------
 -- Rules
 -- ----------------------------------------------------------------------------
--- A half that goes down without announcing it leaves its last message
+-- A half that goes down without announcing it leaves its last message. In
+-- the run without losses a message stays until the peer has taken it.
 ruleset h: half_t do
   rule "send"
-    !same(lane[h], message(h))
-    & !(!ANNOUNCE_DOWN & halves[h].state = DOWN)
+    may_send(h)
   ==>
   begin
     lane[h] := message(h);
+    taken[h] := false;
     undefine halves[h].change;
     undefine halves[h].crossed;
     no_frame_fail := false;
+    down_join := false;
   end;
 end;
 
@@ -515,10 +671,12 @@ ruleset h: half_t; k: kind_t; g: gen_t; m: map_t do
   end;
 end;
 
--- The lane test reports only to a half that took the peer's TRAIN
+-- The lane test reports only to a half that took the peer's TRAIN. The run
+-- without losses has only repairable maps.
 ruleset h: half_t; m: map_t; ok: boolean do
   rule "pattern step ends"
     halves[h].state = PATTERN & stepping(h) & halves[h].aligned
+    & (ok | !LOSSLESS)
   ==>
   begin
     cross(h);
@@ -538,7 +696,7 @@ ruleset h: half_t do
   rule "step time-out"
     (halves[h].state = PATTERN | halves[h].state = MAPPED
      | halves[h].state = READY)
-    & stepping(h)
+    & stepping(h) & may_time_out()
   ==>
   begin
     cross(h);
@@ -547,33 +705,64 @@ ruleset h: half_t do
   end;
 end;
 
--- Software retrains an active half on its own, and down halves both in one
--- cycle, as the datasheet asks. Each half takes one request.
+-- Software retrains each half once while it is active and once while it
+-- is down, alone or in one cycle with the other down half. Every request
+-- sets the half's rejoin flag.
+procedure request(h: half_t);
+begin
+  halves[h].rejoin := true;
+  halves[h].retries := 0;
+  fails := 0;
+  triggers := 0;
+  start(halves[h], next_gen(halves[h].gen));
+  changed(h, BY_TIME);
+end;
+
 ruleset h: half_t do
   rule "software retrain"
-    active(h) & halves[h].trigger > 0 & timed(h)
+    ACTIVE_REQUEST & active(h) & halves[h].trigger > 0 & timed(h)
   ==>
   begin
     cross(h);
     halves[h].trigger := halves[h].trigger - 1;
-    halves[h].retries := 0;
-    fails := 0;
-    triggers := 0;
-    start(h, next_gen(halves[h].gen));
-    changed(h, BY_TIME);
+    request(h);
+  end;
+end;
+
+function may_request_down(h: half_t): boolean;
+begin
+  return down(h)
+         & (DOWN_REQUEST ? halves[h].down_request : halves[h].trigger > 0)
+         & timed(h);
+end;
+
+procedure use_down_request(h: half_t);
+begin
+  if DOWN_REQUEST then
+    halves[h].down_request := false;
+  else
+    halves[h].trigger := halves[h].trigger - 1;
+  end;
+end;
+
+ruleset h: half_t do
+  rule "software retrain of a down half"
+    ONE_DOWN_REQUEST & may_request_down(h)
+  ==>
+  begin
+    cross(h);
+    use_down_request(h);
+    request(h);
   end;
 end;
 
 rule "software retrain of both down halves"
-  forall h: half_t do down(h) & halves[h].trigger > 0 & timed(h) end
+  forall h: half_t do may_request_down(h) end
 ==>
 begin
-  fails := 0;
-  triggers := 0;
   for h: half_t do
-    halves[h].trigger := halves[h].trigger - 1;
-    start(h, next_gen(halves[h].gen));
-    changed(h, BY_TIME);
+    use_down_request(h);
+    request(h);
   end;
 end;
 
@@ -608,7 +797,7 @@ ruleset h: half_t do
     end;
     halves[h].retries := 0;
     fails := 0;
-    start(h, next_gen(halves[h].gen));
+    start(halves[h], next_gen(halves[h].gen));
     changed(h, BY_TIME);
   end;
 end;
@@ -616,7 +805,7 @@ end;
 -- An active half that takes no good frame in time fails a step
 ruleset h: half_t do
   rule "no good frame"
-    active(h) & !halves[h].good & timed(h)
+    active(h) & !halves[h].good & timed(h) & may_time_out()
   ==>
   begin
     cross(h);
@@ -627,10 +816,21 @@ ruleset h: half_t do
 end;
 
 -- Settled states step here, so that the deadlock check reports only a pair
--- that stopped anywhere else
+-- that stopped anywhere else. Without losses only an active pair settles.
+function both_active(): boolean;
+begin
+  return forall h: half_t do
+    active(h) & halves[h].gen = halves[peer(h)].gen
+  end;
+end;
+
+function both_down(): boolean;
+begin
+  return forall h: half_t do down(h) end;
+end;
+
 rule "settled"
-  (forall h: half_t do active(h) & halves[h].gen = halves[peer(h)].gen end)
-  | (forall h: half_t do down(h) end)
+  both_active() | (!LOSSLESS & both_down())
 ==>
 begin
   settled := !settled;
@@ -664,7 +864,7 @@ invariant "at most TRIGGER_BOUND error triggers between good frames"
   triggers <= TRIGGER_BOUND;
 
 liveness "settled"
-  (forall h: half_t do active(h) end) | (forall h: half_t do down(h) end);
+  both_active() | (!LOSSLESS & both_down());
 
 cover "both active after a retrain"
   forall h: half_t do active(h) & halves[h].gen != 0 end;
@@ -673,7 +873,12 @@ cover "both down"
   forall h: half_t do down(h) end;
 
 cover "both active after both were retrained"
-  forall h: half_t do active(h) & halves[h].trigger = 0 end;
+  forall h: half_t do
+    active(h) & halves[h].trigger = 0 & !halves[h].down_request
+  end;
+
+cover "a down half joined the peer's attempt"
+  down_join;
 
 cover "failed steps reach FAIL_BOUND"
   fails = FAIL_BOUND;
