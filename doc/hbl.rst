@@ -1334,17 +1334,17 @@ limit fails.
    =====================  ======================================  =========  ======
    Run                    Size                                    States     Time
    =====================  ======================================  =========  ======
-   hbl_link.base          3 credits and entries, numbers mod 8,     375,168  17 s
+   hbl_link.base          3 credits and entries, numbers mod 8,     375,168  21 s
                           counts mod 4, time-out 4
-   hbl_pipeline.base      3 slots, numbers mod 8, time-out 4        203,808  7 s
-   hbl_training.base      2 maps, TRAIN_RETRIES = 1, error        1,469,209  144 s
+   hbl_pipeline.base      3 slots, numbers mod 8, time-out 4        203,808  8 s
+   hbl_training.base      2 maps, TRAIN_RETRIES = 1, error        1,468,748  139 s
                           triggers without limit, one request
                           per half, attempts mod 16
-   hbl_training.retries2  2 maps, TRAIN_RETRIES = 2, no error       966,391  86 s
+   hbl_training.retries2  2 maps, TRAIN_RETRIES = 2, no error       966,391  93 s
                           triggers, one request per half on
                           both down halves in one cycle,
                           attempts mod 16
-   hbl_training.lossless  2 maps, TRAIN_RETRIES = 1, no lost        116,677  12 s
+   hbl_training.lossless  2 maps, TRAIN_RETRIES = 1, no lost        116,677  9 s
                           message, no error triggers, two
                           requests per half, attempts mod 16
    =====================  ======================================  =========  ======
