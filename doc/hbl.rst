@@ -688,9 +688,9 @@ of becoming active (its first active cycle being the first cycle timed)
 fails a step in the same way, and leaves active STEP_TIMEOUT cycles after
 it became active. The retry count is cleared when a training starts from
 active on a trigger or a request, when a down half starts on a request, and
-when an active half takes its first good frame. A down half that joins an
-attempt on its rejoin flag (section 8.4) keeps the count that it had when
-it went down. Becoming active does not clear it, because a peer that is
+when an active half takes its first good frame, and entering down clears
+it too, so a down half that joins an attempt on its rejoin flag (section
+8.4) starts with a cleared count. Becoming active does not clear it, because a peer that is
 still in its ready step can yet time out and start an attempt that the
 active half joins (section 13.8). A good frame shows that the peer is
 active, so it can no longer time out there. Joining an attempt leaves the

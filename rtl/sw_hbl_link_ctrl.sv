@@ -546,6 +546,7 @@ module sw_hbl_link_ctrl
     if (go_down) begin
       state_d      = LINK_DOWN;
       attempt_d    = down_attempt;
+      retries_d    = '0;
       kind_d       = MSG_DOWN;
       send_d       = 1'b1;
       lead_d       = '0;

@@ -166,8 +166,7 @@ that starts a training, and cleared on entering active and on a failed step
 that goes down. With the flag set, a newer TRAIN in the down state starts
 and aligns that attempt as in the pattern step, and a newer DOWN in a
 training step starts the attempt after it. A request in the same cycle as
-such a TRAIN wins. The retry count is kept on entering down and cleared by
-a request there.
+such a TRAIN wins. The retry count is cleared on entering down.
 
 2.3 Assertions
 --------------
