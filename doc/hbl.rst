@@ -1802,7 +1802,10 @@ PATTERN or MAP copies that follow and announces it, and the peer then goes
 down on its own attempt, so both halves end down with both software
 requests spent. The training model checks that the link comes up after
 requests on two down halves only without lost management messages (section
-13). No other known issue of the link controller is open. The framing argument of
+13). The training model's variant in which a step or a request falls within
+three cycles of the peer's message change fails its bound of failed steps
+between requests by one (section 13.8). No other known issue of the link
+controller is open. The framing argument of
 section 8.1 covers the streams that a transmitter sends, without bit errors.
 In a stream with bit errors a window that does not start a whole copy can
 still pass every check. One such case is a copy cut one bit before its
