@@ -302,9 +302,9 @@ whole message starts, and gives each half a rejoin flag with which a down
 half that was asked to train joins the peer's newer attempt (datasheet,
 sections 8.1 and 8.4). The change was reviewed before its RTL from the
 requirements, the datasheet and the change, which gave findings R16 to R19.
-The training model then amended the down-state rules: the retry count is
-kept in down, and a training half with the flag answers a newer DOWN with the
-next attempt instead of going down (datasheet, section 13). The amended rules
+The training model then amended the down-state rules: the flag is cleared
+when a half gives up, and a training half with the flag answers a newer DOWN
+with the next attempt instead of going down (datasheet, section 13). The amended rules
 were reviewed from the requirements, the datasheet with the change and the
 amendment after their RTL had been written, which gave findings R20 to R23.
 
@@ -354,7 +354,7 @@ amendment after their RTL had been written, which gave findings R20 to R23.
    R15  Sections not updated for the gate         Low       Sections 7 to 10 and 13 edited                Datasheet text
    R16  A down half that gave up rejoins the      Medium    The rejoin flag is cleared when a half gives  Training model, copies
         peer's next attempt with fresh retries,             up and kept when it goes down on the peer's   rejoin_after_give_up and
-        so failed steps have no bound                       DOWN. The retry count is kept in down         fresh_retries;
+        so failed steps have no bound                       DOWN                                          fresh_retries;
                                                                                                           test_train_down_one_side (make
                                                                                                           -C dv/unit test UNIT=hbltrain)
    R17  With STEP_TIMEOUT clamped, joined and     Medium    Floors of TRAIN_LEN + 120 and 530             test_train_step_floors (make -C
@@ -369,8 +369,8 @@ amendment after their RTL had been written, which gave findings R20 to R23.
    R20  One lost TRAIN toward a down half with    Medium    None. A down half leaves down only on a       Not covered (known issue)
         the flag leaves both halves down with               TRAIN, and the model checks progress only
         both requests spent                                 without lost messages
-   R21  Whether a join from down keeps the        Low       Section 8.3 states that the count is kept,    Training model, copy
-        retry count read two ways                           as the model requires                         fresh_retries
+   R21  Whether a join from down keeps the        Low       Section 8.3 states that entering down         Training model (runs of make
+        retry count read two ways                           clears the count, as the model checks         model)
    R22  Section 13 still stated the old down      Medium    Section 13 rewritten for the rejoin flag      Datasheet text
         rules and lacked the new copies                     and the requests apart
    R23  With the peer down and flagged, the       Low       Section 8.4 states it; software reads         test_train_requests_apart (make
