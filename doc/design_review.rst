@@ -354,7 +354,7 @@ amendment after their RTL had been written, which gave findings R20 to R23.
    R15  Sections not updated for the gate         Low       Sections 7 to 10 and 13 edited                Datasheet text
    R16  A down half that gave up rejoins the      Medium    The rejoin flag is cleared when a half gives  Training model, copies
         peer's next attempt with fresh retries,             up and kept when it goes down on the peer's   rejoin_after_give_up and
-        so failed steps have no bound                       DOWN                                          fresh_retries;
+        so failed steps have no bound                       DOWN                                          always_rejoin;
                                                                                                           test_train_down_one_side (make
                                                                                                           -C dv/unit test UNIT=hbltrain)
    R17  With STEP_TIMEOUT clamped, joined and     Medium    Floors of TRAIN_LEN + 120 and 530             test_train_step_floors (make -C
