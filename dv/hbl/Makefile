@@ -74,14 +74,21 @@ PAIR_RUNS := \
   reset_registers:sw_hbl_pair_tb:38 \
   error_window:sw_hbl_pair_tb:39 \
   error_run:sw_hbl_pair_tb:40 \
-  irq_counters:sw_hbl_pair_tb:41
+  irq_counters:sw_hbl_pair_tb:41 \
+  false_train_retries_0:sw_hbl_pair_tb:42 \
+  false_train_retries_3:sw_hbl_pair_tb:43 \
+  rejoin_a_first_100:sw_hbl_pair_tb:44 \
+  rejoin_a_first_1000:sw_hbl_pair_tb:45 \
+  rejoin_b_first_100:sw_hbl_pair_tb:46 \
+  rejoin_b_first_1000:sw_hbl_pair_tb:47 \
+  lane_limit_lowered:sw_hbl_pair_tb:48
 
 # Runs that fail against the datasheet and stay in as known issues, each with
 # a line in the known issues of the test plan
 KNOWN_ISSUES ?=
 
 MODULE_sw_hbl_bond    := hbl_bond_test
-MODULE_sw_hbl_pair_tb := hbl_pair_test,hbl_control_test
+MODULE_sw_hbl_pair_tb := hbl_pair_test,hbl_control_test,hbl_training_test
 
 FILES_sw_hbl_bond := \
   rtl/sw_pkg.sv \
