@@ -183,6 +183,16 @@ HBL_TRAIN_FILES := \
 
 RUNS_hbltrain := \
   hbltrain:hbltrain:sw_hbl_train_tb:test_train:
+
+# Link controller management channel, framing at its ports
+HBL_MGMT_FILES := \
+  rtl/sw_pkg.sv \
+  rtl/sw_hbl_pkg.sv \
+  rtl/sw_hbl_mgmt.sv
+
+RUNS_hblmgmt := \
+  hbl_mgmt:hblmgmt:sw_hbl_mgmt_tb:test_mgmt:
+
 # Link controller register block, against its datasheet
 HBL_REGS_FILES := \
   rtl/sw_pkg.sv \
@@ -257,13 +267,15 @@ MODULE_hbltrain := sw_hbl_train_test
 FILES_hbltrain  := $(HBL_TRAIN_FILES)
 MODULE_hblregs  := sw_hbl_regs_test
 FILES_hblregs   := $(HBL_REGS_FILES)
+MODULE_hblmgmt  := sw_hbl_mgmt_test
+FILES_hblmgmt   := $(HBL_MGMT_FILES)
 
 # Test cases that fail against the specification and stay in as known issues,
 # each listed with its reason in the unit test section of the documentation.
 # Entries are run/case.
 KNOWN_ISSUES ?=
 
-UNITS     := $(if $(strip $(UNIT)),$(UNIT),route alloc sideband axird axirdind axiwr axiwrind cpl cplind axiregs axiport hbl hbllane hbltrain hblregs)
+UNITS     := $(if $(strip $(UNIT)),$(UNIT),route alloc sideband axird axirdind axiwr axiwrind cpl cplind axiregs axiport hbl hbllane hbltrain hblmgmt hblregs)
 fields     = $(subst :, ,$(1))
 RUNS      := $(foreach u,$(UNITS),$(RUNS_$(u)))
 RUNS      := $(if $(strip $(ONLY)),$(foreach r,$(RUNS),$(if $(filter $(ONLY),$(word 1,$(call fields,$(r)))),$(r))),$(RUNS))
