@@ -11,23 +11,25 @@ from unit_common import CLOCK_NS, make_rng
 # -----------------------------------------------------------------------------
 # Figures of the datasheet, section 8
 # -----------------------------------------------------------------------------
-SYNC = 0xF9A8
+SYNC = 0x3FFFE
+SYNC_LEN = 18
+BLOCK_LEN = 16
 CRC_POLY = 0x1021
 CRC_INIT = 0xFFFF
-SHORT_LEN = 39
-LONG_LEN = 235
+SHORT_LEN = 43
+LONG_LEN = 251
 PATTERN_LEAD = 8
 FIRST_BIT_CYCLE = 2
 MGMT_RX_LATENCY = 3
-TRAIN_CYCLES_RESET = 1553
-TRAIN_CYCLES_REQUESTER = 1793
+TRAIN_CYCLES_RESET = 1589
+TRAIN_CYCLES_REQUESTER = 1845
 # The peer of a one-sided request sees no frame from cycle 2, and its run
 # trigger reaches its link controller in cycle 35, before the requester's
-# TRAIN is taken in cycle 43
+# TRAIN is taken in cycle 47
 PEER_TRIGGER_CYCLE = 35
-TRAIN_CYCLES_PEER = 1519
+TRAIN_CYCLES_PEER = 1555
 PEER_CRC_ERRORS = 34
-FIRST_BITS_RESET = (1076, 1315, 1554)
+FIRST_BITS_RESET = (1080, 1335, 1590)
 RETRAIN_DELAY = 3
 ERR_RUN = 32
 
@@ -103,12 +105,12 @@ def bits_value(bits):
 
 def decode_lane(bits, first_cycle):
     """Messages found in one lane's bits: (first cycle, last cycle, kind, attempt, map)."""
-    sync_bits = [(SYNC >> (15 - k)) & 1 for k in range(16)]
+    sync_bits = [(SYNC >> (SYNC_LEN - 1 - k)) & 1 for k in range(SYNC_LEN)]
     found = []
     for start in range(len(bits) - SHORT_LEN + 1):
-        if bits[start : start + 16] != sync_bits:
+        if bits[start : start + SYNC_LEN] != sync_bits:
             continue
-        kind = bits_value(bits[start + 16 : start + 19])
+        kind = bits_value(bits[start + SYNC_LEN : start + SYNC_LEN + 3])
         if kind in LONG_KINDS:
             length = LONG_LEN
         elif kind in SHORT_KINDS:
@@ -117,9 +119,15 @@ def decode_lane(bits, first_cycle):
             continue
         if start + length > len(bits):
             continue
-        body = bits[start + 16 : start + length - 16]
-        if crc16(body) != bits_value(bits[start + length - 16 : start + length]):
+
+        # Body blocks of 16 bits, the last one shorter, each followed by a zero
+        framed = bits[start + SYNC_LEN : start + length - 17]
+        blocks = [framed[k : k + BLOCK_LEN + 1] for k in range(0, len(framed), BLOCK_LEN + 1)]
+        if bits[start + length - 1] or any(block[-1] for block in blocks):
             continue
+        if crc16(framed) != bits_value(bits[start + length - 17 : start + length - 1]):
+            continue
+        body = [bit for block in blocks for bit in block[:-1]]
         attempt = bits_value(body[3:7])
         map_word = bits_value(body[7:]) if length == LONG_LEN else None
         found.append((first_cycle + start, first_cycle + start + length - 1, kind, attempt, map_word))

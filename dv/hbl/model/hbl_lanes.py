@@ -219,13 +219,28 @@ def disable_words(lanes):
 # -----------------------------------------------------------------------------
 # Management messages
 # -----------------------------------------------------------------------------
-MGMT_SYNC      = 0xF9A8
+MGMT_SYNC      = 0x3FFFE
+MGMT_SYNC_W    = 18
+MGMT_BLOCK_W   = 16
+MGMT_CRC_W     = 16
 MGMT_CRC_POLY  = 0x1021
 MGMT_CRC_INIT  = 0xFFFF
 MSG_TRAIN, MSG_MAP, MSG_READY, MSG_ACTIVE, MSG_DOWN, MSG_PATTERN = 1, 2, 3, 4, 5, 6
 LONG_KINDS     = (MSG_MAP, MSG_READY, MSG_ACTIVE)
-SHORT_MSG_W    = 39
-LONG_MSG_W     = 235
+SHORT_KINDS    = (MSG_TRAIN, MSG_DOWN, MSG_PATTERN)
+MSG_HEAD_W     = 7
+SHORT_BODY_W   = MSG_HEAD_W
+LONG_BODY_W    = MSG_HEAD_W + MAP_W
+
+
+def framed_width(width):
+    """Body bits on the lanes: every block of 16, and the shorter last one,
+    is followed by a framing zero."""
+    return width + -(-width // MGMT_BLOCK_W)
+
+
+SHORT_MSG_W    = MGMT_SYNC_W + framed_width(SHORT_BODY_W) + MGMT_CRC_W + 1
+LONG_MSG_W     = MGMT_SYNC_W + framed_width(LONG_BODY_W) + MGMT_CRC_W + 1
 
 
 def crc16(bits, width):
@@ -240,29 +255,73 @@ def crc16(bits, width):
     return register
 
 
-def encode_message(kind, attempt, repair_map=None, crc_error=0):
-    """Message bits, first sent in the most significant bit, and the length."""
+def to_bits(value, width):
+    return [(value >> index) & 1 for index in reversed(range(width))]
+
+
+def from_bits(bits):
+    value = 0
+    for bit in bits:
+        value = (value << 1) | bit
+    return value
+
+
+def frame_body(body_bits):
+    framed = []
+    for start in range(0, len(body_bits), MGMT_BLOCK_W):
+        framed += body_bits[start:start + MGMT_BLOCK_W] + [0]
+    return framed
+
+
+def zero_positions(length):
+    """Positions of the framing zeros in a copy of that length, counted from
+    its first bit: the sync word's last bit, one after every body block and
+    the final bit."""
+    body_w = SHORT_BODY_W if length == SHORT_MSG_W else LONG_BODY_W
+    positions = [MGMT_SYNC_W - 1]
+    position = MGMT_SYNC_W
+    for start in range(0, body_w, MGMT_BLOCK_W):
+        position += min(MGMT_BLOCK_W, body_w - start)
+        positions.append(position)
+        position += 1
+    return positions + [length - 1]
+
+
+def message_bits(kind, attempt, repair_map=None, crc_error=0):
+    """Bits of one copy in sending order."""
     body = (kind << 4) | (attempt & 0xF)
-    width = 7
+    width = MSG_HEAD_W
     if kind in LONG_KINDS:
         body = (body << MAP_W) | encode_map(repair_map or empty_map())
         width += MAP_W
-    crc = crc16(body, width) ^ crc_error
-    length = 16 + width + 16
-    return (((MGMT_SYNC << width) | body) << 16) | crc, length
+    framed = frame_body(to_bits(body, width))
+    crc = crc16(from_bits(framed), len(framed)) ^ crc_error
+    return to_bits(MGMT_SYNC, MGMT_SYNC_W) + framed + to_bits(crc, MGMT_CRC_W) + [0]
+
+
+def encode_message(kind, attempt, repair_map=None, crc_error=0):
+    """Message bits, first sent in the most significant bit, and the length."""
+    bits = message_bits(kind, attempt, repair_map, crc_error)
+    return from_bits(bits), len(bits)
 
 
 def decode_message(bits, length):
-    """(kind, attempt, map) of a copy that checks good, or None."""
-    width = length - 32
-    if bits >> (length - 16) != MGMT_SYNC:
+    """(kind, attempt, map) of a copy that checks good, or None: the sync
+    word, every framing zero, a legal kind of the form and the CRC-16."""
+    if length not in (SHORT_MSG_W, LONG_MSG_W):
         return None
-    body = (bits >> 16) & ((1 << width) - 1)
-    if crc16(body, width) != bits & 0xFFFF:
+    copy = to_bits(bits, length)
+    if from_bits(copy[:MGMT_SYNC_W]) != MGMT_SYNC:
         return None
-    kind = body >> (width - 3)
-    attempt = (body >> (width - 7)) & 0xF
-    if (length == LONG_MSG_W) != (kind in LONG_KINDS) or not 1 <= kind <= 6:
+    if any(copy[position] for position in zero_positions(length)):
         return None
-    repair_map = decode_map(body & ((1 << MAP_W) - 1)) if length == LONG_MSG_W else None
+    framed = copy[MGMT_SYNC_W:length - MGMT_CRC_W - 1]
+    if crc16(from_bits(framed), len(framed)) != from_bits(copy[length - MGMT_CRC_W - 1:length - 1]):
+        return None
+    body = [bit for index, bit in enumerate(framed[:-1]) if index % (MGMT_BLOCK_W + 1) != MGMT_BLOCK_W]
+    kind = from_bits(body[:3])
+    attempt = from_bits(body[3:MSG_HEAD_W])
+    if kind not in (LONG_KINDS if length == LONG_MSG_W else SHORT_KINDS):
+        return None
+    repair_map = decode_map(from_bits(body[MSG_HEAD_W:])) if length == LONG_MSG_W else None
     return kind, attempt, repair_map

@@ -10,6 +10,7 @@ from hbl_frame import (BODY_W, CRC_INIT, CRC_POLY, FRAME_W, Flit, Frame,
                        classify, crc32c_body, frame_good, reset_state_word,
                        sb_fields, sb_pack, SB_W)
 from hbl_lanes import (BRIDGE_AND, GROUP_PHYS, LONG_MSG_W, MSG_ACTIVE,
+                       MSG_DOWN, MSG_MAP, MSG_PATTERN, MSG_READY,
                        MSG_TRAIN, NUM_GROUPS, OPEN, PHYS_LANES, SHORT_MSG_W,
                        STUCK0, crc16, decode_map, decode_message,
                        disable_words,
@@ -292,12 +293,67 @@ def test_message_round_trip():
     repair_map = empty_map()
     repair_map[13] = [0, 5]
     bits, length = encode_message(MSG_ACTIVE, 9, repair_map)
-    assert length == LONG_MSG_W
+    assert length == LONG_MSG_W == 251
     assert decode_message(bits, length) == (MSG_ACTIVE, 9, repair_map)
     bits, length = encode_message(MSG_TRAIN, 3)
-    assert length == SHORT_MSG_W
+    assert length == SHORT_MSG_W == 43
     assert decode_message(bits, length) == (MSG_TRAIN, 3, None)
     bad, _ = encode_message(MSG_TRAIN, 3, crc_error=1)
     assert decode_message(bad, length) is None
-    for bit in range(length - 16):
+    for bit in range(length):
         assert decode_message(bits ^ (1 << bit), length) is None
+
+
+def test_message_layout():
+    """A short copy written out by hand: sync 1^17 0, kind and attempt with
+    their framing zero, the CRC-16 over those eight bits, a final zero."""
+    bits, length = encode_message(MSG_TRAIN, 3)
+    body = [0, 0, 1, 0, 0, 1, 1, 0]
+    crc = crc16(int("".join(map(str, body)), 2), 8)
+    expected = [1] * 17 + [0] + body + [(crc >> (15 - k)) & 1 for k in range(16)] + [0]
+    assert [(bits >> (length - 1 - k)) & 1 for k in range(length)] == expected
+
+    # Long form: a zero after every 16 body bits and after the last 11
+    repair_map = [[] for _ in range(NUM_GROUPS)]
+    bits, length = encode_message(MSG_MAP, 15, [[0, 1]] * NUM_GROUPS)
+    copy = [(bits >> (length - 1 - k)) & 1 for k in range(length)]
+    zeros = [17] + [18 + 16 * k + k + 16 for k in range(12)] + [18 + 12 * 17 + 11, 250]
+    assert all(copy[position] == 0 for position in zeros)
+    assert decode_message(bits, length)[:2] == (MSG_MAP, 15)
+    assert decode_message(*encode_message(MSG_READY, 0, repair_map)) == (MSG_READY, 0, repair_map)
+
+
+# Map of section 14 of the first message format, whose bits held a false
+# TRAIN of attempt 0
+EXAMPLE_GROUPS = {6: [0, 15], 5: [26, 32], 4: [3, 5], 3: [18, 19]}
+
+
+def stream_maps(rng):
+    example = empty_map()
+    for group, failed in EXAMPLE_GROUPS.items():
+        example[group] = list(failed)
+    random_map = [sorted(rng.sample(range(GROUP_PHYS), rng.randint(0, 2))) for _ in range(NUM_GROUPS)]
+    return [[[32, 33]] * NUM_GROUPS, empty_map(), random_map, example]
+
+
+def test_copies_only_where_messages_start():
+    """Streams of whole copies and copies cut at any bit by the next
+    message: a window of either length is taken only where a whole copy
+    starts."""
+    rng = random.Random(5)
+    kinds = (MSG_TRAIN, MSG_MAP, MSG_READY, MSG_ACTIVE, MSG_DOWN, MSG_PATTERN)
+    for trial in range(150):
+        stream, whole = [], set()
+        for _ in range(rng.randint(2, 10)):
+            kind = rng.choice(kinds)
+            bits, length = encode_message(kind, rng.randrange(16), rng.choice(stream_maps(rng)))
+            copy = [(bits >> (length - 1 - k)) & 1 for k in range(length)]
+            cut = length if rng.random() < 0.4 else rng.randint(1, length)
+            if cut == length:
+                whole.add((len(stream), length))
+            stream += copy[:cut]
+        for length in (SHORT_MSG_W, LONG_MSG_W):
+            for start in range(len(stream) - length + 1):
+                word = int("".join(map(str, stream[start:start + length])), 2)
+                taken = decode_message(word, length) is not None
+                assert taken == ((start, length) in whole), (trial, start, length)

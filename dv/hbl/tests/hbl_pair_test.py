@@ -847,10 +847,10 @@ async def test_sideband_stuck(dut):
 # Training time without errors at the defaults, from the training section
 # of the datasheet: out of reset and on requests on both halves in one
 # cycle, and on a request on one half for that half and for its peer
-TRAIN_CYCLES_RESET     = 1554
-TRAIN_CYCLES_BOTH      = 1554
-TRAIN_CYCLES_REQUESTER = 1794
-TRAIN_CYCLES_PEER      = 1520
+TRAIN_CYCLES_RESET     = 1590
+TRAIN_CYCLES_BOTH      = 1590
+TRAIN_CYCLES_REQUESTER = 1846
+TRAIN_CYCLES_PEER      = 1556
 TRAIN_CYCLES_LIMIT     = 2000
 
 # Request on half A alone, counted from the cycle in which it reaches A's
@@ -859,8 +859,8 @@ TRAIN_CYCLES_LIMIT     = 2000
 # of cycles 2 to 35
 ONE_SIDED_A_LEAVES = 1
 ONE_SIDED_B_LEAVES = 36
-ONE_SIDED_B_ACTIVE = 1555
-ONE_SIDED_A_ACTIVE = 1794
+ONE_SIDED_B_ACTIVE = 1591
+ONE_SIDED_A_ACTIVE = 1846
 ONE_SIDED_B_CRC    = 34
 
 
@@ -1447,7 +1447,7 @@ async def test_cex_frames_never_good(dut):
     writes = [cocotb.start_soon(env.write(side, CTRL, 1)) for side in "ab"]
     for write in writes:
         await write
-    await wait_down(env, 5 * (1554 + STEP_TIMEOUT_CLAMPED) + 4000)
+    await wait_down(env, 5 * (TRAIN_CYCLES_RESET + STEP_TIMEOUT_CLAMPED) + 4000)
 
     rises = [cycle for cycle in env.activity_edges("a") if cycle > requested]
     falls = [cycle for cycle in env.activity_edges("a", rising=False) if cycle > requested]
