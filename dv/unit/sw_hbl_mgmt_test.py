@@ -16,11 +16,14 @@ CRC_POLY    = 0x1021
 CRC_INIT    = 0xFFFF
 CRC_LEN     = 16
 KIND_LEN    = 3
+FORM_LEN    = 4
+FORM_SHORT  = 0b0000
+FORM_LONG   = 0b1111
 ATTEMPT_LEN = 4
 MAP_LEN     = 196
 MSG_LEN     = KIND_LEN + ATTEMPT_LEN + MAP_LEN
-SHORT_LEN   = 43
-LONG_LEN    = 251
+SHORT_LEN   = 47
+LONG_LEN    = 255
 RX_LATENCY  = 3
 LANES       = 4
 
@@ -46,7 +49,8 @@ def crc16(bits):
 def encode(message):
     """Bits of one copy in sending order."""
     kind, attempt, map_word = message
-    payload = to_bits(kind, KIND_LEN) + to_bits(attempt, ATTEMPT_LEN)
+    form = FORM_LONG if kind in LONG_KINDS else FORM_SHORT
+    payload = to_bits(kind, KIND_LEN) + to_bits(form, FORM_LEN) + to_bits(attempt, ATTEMPT_LEN)
     if kind in LONG_KINDS:
         payload += to_bits(map_word, MAP_LEN)
     framed = []

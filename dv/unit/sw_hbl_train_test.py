@@ -16,20 +16,22 @@ SYNC_LEN = 18
 BLOCK_LEN = 16
 CRC_POLY = 0x1021
 CRC_INIT = 0xFFFF
-SHORT_LEN = 43
-LONG_LEN = 251
+FORM_SHORT = 0b0000
+FORM_LONG = 0b1111
+SHORT_LEN = 47
+LONG_LEN = 255
 PATTERN_LEAD = 8
 FIRST_BIT_CYCLE = 2
 MGMT_RX_LATENCY = 3
-TRAIN_CYCLES_RESET = 1589
-TRAIN_CYCLES_REQUESTER = 1845
+TRAIN_CYCLES_RESET = 1601
+TRAIN_CYCLES_REQUESTER = 1861
 # The peer of a one-sided request sees no frame from cycle 2, and its run
 # trigger reaches its link controller in cycle 35, before the requester's
-# TRAIN is taken in cycle 47
+# TRAIN is taken in cycle 51
 PEER_TRIGGER_CYCLE = 35
-TRAIN_CYCLES_PEER = 1555
+TRAIN_CYCLES_PEER = 1567
 PEER_CRC_ERRORS = 34
-FIRST_BITS_RESET = (1080, 1335, 1590)
+FIRST_BITS_RESET = (1084, 1343, 1602)
 RETRAIN_DELAY = 3
 ERR_RUN = 32
 
@@ -128,8 +130,10 @@ def decode_lane(bits, first_cycle):
         if crc16(framed) != bits_value(bits[start + length - 17 : start + length - 1]):
             continue
         body = [bit for block in blocks for bit in block[:-1]]
-        attempt = bits_value(body[3:7])
-        map_word = bits_value(body[7:]) if length == LONG_LEN else None
+        if bits_value(body[3:7]) != (FORM_LONG if length == LONG_LEN else FORM_SHORT):
+            continue
+        attempt = bits_value(body[7:11])
+        map_word = bits_value(body[11:]) if length == LONG_LEN else None
         found.append((first_cycle + start, first_cycle + start + length - 1, kind, attempt, map_word))
     return found
 

@@ -228,7 +228,9 @@ MGMT_CRC_INIT  = 0xFFFF
 MSG_TRAIN, MSG_MAP, MSG_READY, MSG_ACTIVE, MSG_DOWN, MSG_PATTERN = 1, 2, 3, 4, 5, 6
 LONG_KINDS     = (MSG_MAP, MSG_READY, MSG_ACTIVE)
 SHORT_KINDS    = (MSG_TRAIN, MSG_DOWN, MSG_PATTERN)
-MSG_HEAD_W     = 7
+FORM_SHORT     = 0b0000
+FORM_LONG      = 0b1111
+MSG_HEAD_W     = 11
 SHORT_BODY_W   = MSG_HEAD_W
 LONG_BODY_W    = MSG_HEAD_W + MAP_W
 
@@ -289,7 +291,8 @@ def zero_positions(length):
 
 def message_bits(kind, attempt, repair_map=None, crc_error=0):
     """Bits of one copy in sending order."""
-    body = (kind << 4) | (attempt & 0xF)
+    form = FORM_LONG if kind in LONG_KINDS else FORM_SHORT
+    body = (kind << 8) | (form << 4) | (attempt & 0xF)
     width = MSG_HEAD_W
     if kind in LONG_KINDS:
         body = (body << MAP_W) | encode_map(repair_map or empty_map())
@@ -307,7 +310,8 @@ def encode_message(kind, attempt, repair_map=None, crc_error=0):
 
 def decode_message(bits, length):
     """(kind, attempt, map) of a copy that checks good, or None: the sync
-    word, every framing zero, a legal kind of the form and the CRC-16."""
+    word, every framing zero, a legal kind and the form field of the form,
+    and the CRC-16."""
     if length not in (SHORT_MSG_W, LONG_MSG_W):
         return None
     copy = to_bits(bits, length)
@@ -320,8 +324,12 @@ def decode_message(bits, length):
         return None
     body = [bit for index, bit in enumerate(framed[:-1]) if index % (MGMT_BLOCK_W + 1) != MGMT_BLOCK_W]
     kind = from_bits(body[:3])
-    attempt = from_bits(body[3:MSG_HEAD_W])
-    if kind not in (LONG_KINDS if length == LONG_MSG_W else SHORT_KINDS):
+    form = from_bits(body[3:7])
+    attempt = from_bits(body[7:MSG_HEAD_W])
+    if length == LONG_MSG_W:
+        if kind not in LONG_KINDS or form != FORM_LONG:
+            return None
+    elif kind not in SHORT_KINDS or form != FORM_SHORT:
         return None
     repair_map = decode_map(from_bits(body[MSG_HEAD_W:])) if length == LONG_MSG_W else None
     return kind, attempt, repair_map

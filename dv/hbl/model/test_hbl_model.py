@@ -293,10 +293,10 @@ def test_message_round_trip():
     repair_map = empty_map()
     repair_map[13] = [0, 5]
     bits, length = encode_message(MSG_ACTIVE, 9, repair_map)
-    assert length == LONG_MSG_W == 251
+    assert length == LONG_MSG_W == 255
     assert decode_message(bits, length) == (MSG_ACTIVE, 9, repair_map)
     bits, length = encode_message(MSG_TRAIN, 3)
-    assert length == SHORT_MSG_W == 43
+    assert length == SHORT_MSG_W == 47
     assert decode_message(bits, length) == (MSG_TRAIN, 3, None)
     bad, _ = encode_message(MSG_TRAIN, 3, crc_error=1)
     assert decode_message(bad, length) is None
@@ -305,20 +305,23 @@ def test_message_round_trip():
 
 
 def test_message_layout():
-    """A short copy written out by hand: sync 1^17 0, kind and attempt with
-    their framing zero, the CRC-16 over those eight bits, a final zero."""
+    """A short copy written out by hand: sync 1^17 0, kind, form field and
+    attempt with their framing zero, the CRC-16 over those twelve bits, a
+    final zero."""
     bits, length = encode_message(MSG_TRAIN, 3)
-    body = [0, 0, 1, 0, 0, 1, 1, 0]
-    crc = crc16(int("".join(map(str, body)), 2), 8)
+    body = [0, 0, 1] + [0, 0, 0, 0] + [0, 0, 1, 1] + [0]
+    crc = crc16(int("".join(map(str, body)), 2), 12)
     expected = [1] * 17 + [0] + body + [(crc >> (15 - k)) & 1 for k in range(16)] + [0]
     assert [(bits >> (length - 1 - k)) & 1 for k in range(length)] == expected
 
-    # Long form: a zero after every 16 body bits and after the last 11
+    # Long form: form field 1111, a zero after every 16 body bits and after
+    # the last 15
     repair_map = [[] for _ in range(NUM_GROUPS)]
     bits, length = encode_message(MSG_MAP, 15, [[0, 1]] * NUM_GROUPS)
     copy = [(bits >> (length - 1 - k)) & 1 for k in range(length)]
-    zeros = [17] + [18 + 16 * k + k + 16 for k in range(12)] + [18 + 12 * 17 + 11, 250]
+    zeros = [17] + [18 + 16 * k + k + 16 for k in range(12)] + [18 + 12 * 17 + 15, 254]
     assert all(copy[position] == 0 for position in zeros)
+    assert copy[18:25] == [0, 1, 0, 1, 1, 1, 1]
     assert decode_message(bits, length)[:2] == (MSG_MAP, 15)
     assert decode_message(*encode_message(MSG_READY, 0, repair_map)) == (MSG_READY, 0, repair_map)
 

@@ -25,7 +25,7 @@ COUNTERS = (CNT_CRC_ERR, CNT_REPLAY, CNT_RETRAIN, CNT_TRAIN_FAIL, CNT_SB_MISMATC
 
 # Training without errors out of reset at the defaults, and the state codes
 # and fields of STATUS
-TRAIN_CYCLES_RESET = 1590
+TRAIN_CYCLES_RESET = 1602
 STATE_RESET        = 0
 STATE_PATTERN      = 1
 STATE_MAP          = 2
@@ -333,7 +333,7 @@ async def test_reset_registers(dut):
     from its reset value, then a fabric reset on an active link, in the map
     step, in the ready step and just after activation. STATUS reads RESET in
     the first cycle, every register its reset value in the pattern step,
-    irq_o stays low, and the training takes 1,590 cycles and marks only the
+    irq_o stays low, and the training takes 1,602 cycles and marks only the
     lane that has a fault, since the lane disable mask is cleared."""
     env = PairEnv(dut, "reset_registers")
     stuck = GROUP_PHYS * 9 + 14

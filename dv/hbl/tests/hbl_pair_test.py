@@ -847,10 +847,10 @@ async def test_sideband_stuck(dut):
 # Training time without errors at the defaults, from the training section
 # of the datasheet: out of reset and on requests on both halves in one
 # cycle, and on a request on one half for that half and for its peer
-TRAIN_CYCLES_RESET     = 1590
-TRAIN_CYCLES_BOTH      = 1590
-TRAIN_CYCLES_REQUESTER = 1846
-TRAIN_CYCLES_PEER      = 1556
+TRAIN_CYCLES_RESET     = 1602
+TRAIN_CYCLES_BOTH      = 1602
+TRAIN_CYCLES_REQUESTER = 1862
+TRAIN_CYCLES_PEER      = 1568
 TRAIN_CYCLES_LIMIT     = 2000
 
 # Request on half A alone, counted from the cycle in which it reaches A's
@@ -859,8 +859,8 @@ TRAIN_CYCLES_LIMIT     = 2000
 # of cycles 2 to 35
 ONE_SIDED_A_LEAVES = 1
 ONE_SIDED_B_LEAVES = 36
-ONE_SIDED_B_ACTIVE = 1591
-ONE_SIDED_A_ACTIVE = 1846
+ONE_SIDED_B_ACTIVE = 1603
+ONE_SIDED_A_ACTIVE = 1862
 ONE_SIDED_B_CRC    = 34
 
 

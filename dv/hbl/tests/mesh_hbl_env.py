@@ -27,7 +27,7 @@ SB_WIDTH = 37
 # Training without errors at the defaults: the limit, and the datasheet's
 # exact count out of reset (section 8.7)
 TRAIN_LIMIT = 2000
-TRAIN_CYCLES_RESET = 1590
+TRAIN_CYCLES_RESET = 1602
 
 HBL_CTRL = 0x000
 HBL_STATUS = 0x004
