@@ -78,10 +78,10 @@ async def requests(env, delays):
 # -----------------------------------------------------------------------------
 # False TRAIN inside the peer's map
 # -----------------------------------------------------------------------------
-# Open lanes toward B. Their map, sent as groups 6 to 3, holds 39 bits that
-# form a short copy of TRAIN in attempt 0 with a good CRC-16 if they are read
-# without framing zeros, so a receiver that looks for copies inside other
-# messages finds it.
+# Open lanes toward B. Their map, sent as groups 6 to 3, contains 39 bits
+# that match a TRAIN copy of attempt 0 in a format with the 16-bit sync word
+# 0xF9A8 and no framing zeros, so the framing must keep the receiver from
+# taking a copy there.
 FALSE_TRAIN_LANES = ((6, 0), (6, 15), (5, 26), (5, 32), (4, 3), (4, 5), (3, 18), (3, 19))
 FALSE_TRAIN_GROUPS = {6: [0, 15], 5: [26, 32], 4: [3, 5], 3: [18, 19]}
 FALSE_TRAIN_RETRAINS = 8
