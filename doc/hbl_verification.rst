@@ -126,9 +126,17 @@ The model in ``dv/hbl/model`` holds the following, each from the datasheet:
   reset state word for MZ = 4 (0x8BFF40), which the half also drives in
   reset. A mismatch of copies taken while counting is one CNT_SB_MISMATCH
   event.
-* Management messages of section 8.1, short and long, with their CRC-16
-  (polynomial 0x1021 from all ones, checked against the catalogue value of
-  CRC-16/CCITT-FALSE), used to follow the real stream and to forge copies.
+* Management messages of section 8.1 in their short form of 47 bits and
+  long form of 255 bits: the sync word of seventeen ones and a zero, the body
+  (kind, a form field of 0000 or 1111, attempt and map) in blocks of 16 bits
+  each followed by a framing zero, the CRC-16 over the
+  framed body (polynomial 0x1021 from all ones, checked against the
+  catalogue value of CRC-16/CCITT-FALSE) and a final zero. The model uses
+  them to follow the real stream and to forge copies. A self-test builds
+  streams of whole copies and of copies cut at random bits by the next
+  message, with maps of all ones, all zeros, random maps and the example map
+  of section 2.4, and checks that a window of either length decodes only
+  where a whole copy starts.
 
 2. Tests
 ========
@@ -219,12 +227,12 @@ throughput figures are measured by ``make -C dv/hbl test``.
                                CNT_SB_MISMATCH, a retrain and the repaired maps, with no mismatch
                                afterwards, and both counters as modelled.
    train_cycles                The cycles from the first cycle out of reset to active and
-                               TRAIN_CYCLES of both halves (1,554), TRAIN_CYCLES after requests
-                               on both halves in one cycle (1,554) and after a request on A
-                               alone (1,794 for A, 1,520 for B), all against the limit of 2,000
+                               TRAIN_CYCLES of both halves (1,602), TRAIN_CYCLES after requests
+                               on both halves in one cycle (1,602) and after a request on A
+                               alone (1,862 for A, 1,568 for B), all against the limit of 2,000
                                cycles. For the request on A alone, counted from the cycle after
                                its access phase: A leaves active in cycle 1, B in cycle 36, B is
-                               active from cycle 1,555 and A from 1,794, and CNT_CRC_ERR grows by
+                               active from cycle 1,603 and A from 1,862, and CNT_CRC_ERR grows by
                                34 at B and by none at A.
    counter_sat                 A write of 0xFFFF to CNT_CRC_ERR sets no COUNTER_SAT. From 0xFFFE
                                one bad frame sets it and irq_o. After a clearing write a further
@@ -234,7 +242,7 @@ throughput figures are measured by ``make -C dv/hbl test``.
                                sideband word and an APB write, and a whole management message
                                with a good CRC-16 ends in reset (DOWN toward A, TRAIN of attempt
                                5 toward B, read back from the lanes). None is taken: both halves
-                               are active 1,554 cycles after the release in attempt 0, with no
+                               are active 1,602 cycles after the release in attempt 0, with no
                                failed step, no interrupt bit and the written registers at their
                                reset values. A flit and a credit in the first cycle out of reset
                                each arrive once after the training.
@@ -244,7 +252,7 @@ throughput figures are measured by ``make -C dv/hbl test``.
                                RESET in the first cycle out, every register reads its reset
                                value in the pattern step (TRAIN_CYCLES and the maps zero),
                                ``irq_o`` and ``link_active_o`` stay low, and the training takes
-                               1,554 cycles and marks only the lane with a fault.
+                               1,602 cycles and marks only the lane with a fault.
    error_window                At half A, with a state word bit stuck on one copy: 12 crossings
                                with a bad frame and a mismatch stay below a threshold of 16, 15
                                errors too, and the 16th leaves active three cycles after its
@@ -333,6 +341,91 @@ lanes bad around the ready step instead, and the attempt rules themselves are
 left to the training model. The one-sided retrain case is run by
 retrain_software and train_cycles, and cex_ready_lost does not count the
 failed steps of each half against the bound of TRAIN_RETRIES + 1.
+
+2.4 Training and recovery
+-------------------------
+
+The tests below run the training cases of the datasheet's sections 3.4, 8.1,
+8.4 and 10.3 that need a chosen map, two requests in chosen cycles or a
+register write inside a pattern window. The CTRL.RETRAIN writes and the
+LANE_ERR_LIMIT write of these tests are driven by hand, so that their setup
+phases fall in the cycles that the test names. A request reaches the link
+controller two cycles after its setup phase.
+
+.. table:: Training and recovery tests
+
+   ==========================  ==================================================================
+   Test                        Stimulus and checks
+   ==========================  ==================================================================
+   false_train_retries_0,      Open lanes toward B at group 6 positions 0 and 15, group 5
+   false_train_retries_3       positions 26 and 32, group 4 positions 3 and 5 and group 3
+                               positions 18 and 19, so that B's receive map is the example map,
+                               whose bits hold a TRAIN of attempt 0 with a good CRC-16 when read
+                               without framing zeros. Training out of reset, eight pairs of
+                               CTRL.RETRAIN writes that reach both link controllers in one cycle,
+                               each after both halves are active, then TRAIN_RETRIES written 0
+                               (or 3) on both halves and a ninth pair. Every training ends in
+                               the attempt of its requests with both halves active exactly
+                               1,602 cycles after them, by ``link_active_o`` and TRAIN_CYCLES.
+                               After the ninth, CNT_TRAIN_FAIL is unchanged, LINK_DOWN is clear,
+                               CNT_RETRAIN is 9, the maps are as expected and 300 flits each way
+                               are delivered.
+   rejoin_a_first_100,         Both halves down (TRAIN_RETRIES 0 on both and three lanes stuck
+   rejoin_a_first_1000,        at one in group 9 toward A, so that A's run trigger starts a
+   rejoin_b_first_100,         training whose pattern step fails), the faults removed and
+   rejoin_b_first_1000         TRAIN_RETRIES set back to 3. Then CTRL.RETRAIN on the named half
+                               and, 100 or 1,000 cycles later, on the other. Both halves must be
+                               active within the specification's 2,000 cycles of the second
+                               request, in one attempt, with TRAIN_CYCLES at most 2,000 and
+                               empty maps, and 400 flits each way are delivered.
+   lane_limit_lowered          LANE_ERR_LIMIT 20 at B, a retrain requested on both halves in one
+                               cycle, physical lane 75 (group 2, position 7) toward B inverted in
+                               pattern cycles 8, 16, 24, 32 and 40, and LANE_ERR_LIMIT 3 written
+                               so that it applies from the cycle in which pattern cycle 512 is
+                               checked. No assertion of the halves may fire, the lane must be
+                               failed and repaired in both maps, CNT_LANES_REPAIRED at B is 1,
+                               and the link comes up and carries 300 flits each way.
+   ==========================  ==================================================================
+
+2.5 Management channel
+----------------------
+
+``make -C dv/unit test UNIT=hblmgmt`` runs the management unit
+(``sw_hbl_mgmt``) alone in the wrapper ``sw_hbl_mgmt_tb``, which only
+flattens the message ports. The test has its own encoder of the format of
+section 8.1 of the datasheet. The receiver cases drive the same bit on all
+four lanes, one bit per cycle, and check in every cycle that ``msg_valid_o``
+is high exactly three cycles after the last bit of each whole copy and low
+in every other cycle, with kind and attempt (and the map of a long copy) on
+``msg_o``. Maps are all ones (the 196-bit word, not a legal map), all zeros,
+random words and the example map of section 2.4.
+
+.. table:: Management channel tests
+
+   ==========================  ==================================================================
+   Test                        Stimulus and checks
+   ==========================  ==================================================================
+   test_mgmt_rx_back_to_back   Every kind, with each of the four maps for the long kinds, one to
+                               three copies back to back per message.
+   test_mgmt_rx_cut_short      A short copy cut after each of its bits 1 to 46 by a whole copy of
+                               the next message, once followed by a short and once by a long
+                               message.
+   test_mgmt_rx_cut_long       The same for a long copy, cut after each of its bits 1 to 254.
+   test_mgmt_rx_random         300 random messages, half of them whole and half cut at a random
+                               bit.
+   test_mgmt_tx                60 sends on ``send_i`` with random messages on ``msg_i``, at gaps
+                               shorter than a short copy, shorter than a long copy, of one copy
+                               and of three copies. The lanes are low before the first send, and
+                               from the first bit on all four lanes carry copies of the latest
+                               message back to back, bit for bit, the copy in flight abandoned
+                               at every send. The cycles from ``send_i`` to the first bit are
+                               taken from the first send and must hold for every send.
+   ==========================  ==================================================================
+
+``copy_end_o`` and ``lane_good_o`` are not checked, since the datasheet does
+not describe them, and no case corrupts a lane, so the vote over the lanes
+is exercised only by the pair tests management_lanes and
+cex_bad_management_copy.
 
 3. Results
 ==========
