@@ -1424,8 +1424,8 @@ async def test_cex_down_one_side(dut):
 
 
 
-# Step time-out in use with STEP_TIMEOUT written zero: TRAIN_LEN + 100
-STEP_TIMEOUT_CLAMPED = 1024 + 100
+# Step time-out in use with STEP_TIMEOUT written zero: TRAIN_LEN + 120
+STEP_TIMEOUT_CLAMPED = 1024 + 120
 
 
 @cocotb.test()

@@ -11,7 +11,9 @@ from hbl_env import (CNT_LANES_REPAIRED, CNT_RETRAIN, CNT_TRAIN_FAIL, CTRL,
                      TestFailure, read_int)
 from hbl_lanes import (GROUP_PHYS, OPEN, PHYS_LANES, STUCK1, empty_map,
                        expected_map, failed_lanes, map_lanes_repaired)
-from hbl_pair_test import (TRAIN_CYCLES_BOTH, TRAIN_CYCLES_LIMIT, check_maps,
+from hbl_pair_test import (ONE_SIDED_B_ACTIVE, TRAIN_CYCLES_BOTH,
+                           TRAIN_CYCLES_LIMIT, TRAIN_CYCLES_REQUESTER,
+                           check_maps,
                            enable_irqs, expect_register, start_traffic,
                            wait_down)
 
@@ -178,6 +180,13 @@ DOWN_GROUP = 9
 DOWN_POSITIONS = (6, 7, 8)
 DEFAULT_RETRIES = 3
 
+# The later request trains as a one-sided request does, and the first half
+# joins on its TRAIN 51 cycles after it, from down or from its own training
+LATER_ACTIVE  = TRAIN_CYCLES_REQUESTER
+FIRST_ACTIVE  = ONE_SIDED_B_ACTIVE
+JOIN_CYCLE    = 51
+JOINED_CYCLES = FIRST_ACTIVE - JOIN_CYCLE
+
 
 async def rejoin_case(dut, name, first, gap):
     env = PairEnv(dut, name)
@@ -219,6 +228,10 @@ async def rejoin_case(dut, name, first, gap):
         raise TestFailure("%s; %s" % (failure, ", ".join(states))) from None
     await env.cycles(5)
 
+    # The first half's count runs from its join if it was down by then, and
+    # from its own request if it joined in its training
+    wanted = {second: (LATER_ACTIVE, (LATER_ACTIVE,)),
+              first: (FIRST_ACTIVE, (JOINED_CYCLES, gap + FIRST_ACTIVE))}
     attempts = []
     for side in "ab":
         edge = env.activity_edges(side)[-1] - arrival[second]
@@ -229,6 +242,9 @@ async def rejoin_case(dut, name, first, gap):
                      side, edge, cycles, status)
         if cycles > TRAIN_CYCLES_LIMIT:
             env.error("%s TRAIN_CYCLES %d above the limit of %d" % (side, cycles, TRAIN_CYCLES_LIMIT))
+        if edge != wanted[side][0] or cycles not in wanted[side][1]:
+            env.error("%s active %d cycles after the second request with TRAIN_CYCLES %d, datasheet %d "
+                      "with %s" % (side, edge, cycles, wanted[side][0], " or ".join(map(str, wanted[side][1]))))
     if attempts[0] != attempts[1]:
         env.error("halves active in attempts %s" % attempts)
     await check_maps(env, empty_map(), empty_map())
