@@ -232,7 +232,6 @@ async def test_mgmt_tx(dut):
     send_at = dict(sends)
 
     latency = None
-    current = None
     lanes_seen = []
     for cycle in range(end):
         await Timer(1, unit="ns")
