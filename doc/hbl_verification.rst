@@ -7,7 +7,7 @@ joined by a bond model, with cocotb, node models on both sides and a
 transaction-level reference model. The model, the bond model and the tests
 were written from the link controller datasheet, the node's interface
 datasheet and the controller's package, without reading the RTL bodies, only
-the port list of the top. Expected values come from the model and the
+the port lists of the top and of the management unit. Expected values come from the model and the
 datasheet. Where the RTL and the datasheet disagree, the datasheet decides,
 and a failing test stays in the suite as a known issue until the RTL is
 fixed.
@@ -325,10 +325,10 @@ flits are told apart by a number in their payload.
                                 goes down on both halves.
    cex_down_one_side            One half with TRAIN_RETRIES at 0 and an unrepairable group on its
                                 incoming lanes, its peer at 3: both go down with the interrupt.
-   cex_frames_never_good        STEP_TIMEOUT written zero on both halves (in use TRAIN_LEN + 100,
-                                1,124 cycles), every frame toward A corrupted while B is active,
+   cex_frames_never_good        STEP_TIMEOUT written zero on both halves (in use TRAIN_LEN + 120,
+                                1,144 cycles), every frame toward A corrupted while B is active,
                                 then requests on both halves in one cycle. A is active four times
-                                for exactly 1,124 cycles each, both halves go down with the
+                                for exactly 1,144 cycles each, both halves go down with the
                                 interrupt, CNT_TRAIN_FAIL is 4 at A and 0 at B, B's CNT_RETRAIN
                                 is 5 (the request and one run trigger after each of A's failed
                                 steps), and CNT_CRC_ERR of both halves is as modelled.
@@ -376,8 +376,12 @@ controller two cycles after its setup phase.
    rejoin_b_first_1000         TRAIN_RETRIES set back to 3. Then CTRL.RETRAIN on the named half
                                and, 100 or 1,000 cycles later, on the other. Both halves must be
                                active within the specification's 2,000 cycles of the second
-                               request, in one attempt, with TRAIN_CYCLES at most 2,000 and
-                               empty maps, and 400 flits each way are delivered.
+                               request, in one attempt, with empty maps, and 400 flits each way
+                               are delivered. By the datasheet's training table the later half
+                               is active 1,862 cycles after its request and the first half
+                               1,603 cycles after it, and TRAIN_CYCLES reads 1,862 at the later
+                               half and, at the first, 1,552 when it joined from down or the
+                               gap plus 1,603 when it joined during its own training.
    lane_limit_lowered          LANE_ERR_LIMIT 20 at B, a retrain requested on both halves in one
                                cycle, physical lane 75 (group 2, position 7) toward B inverted in
                                pattern cycles 8, 16, 24, 32 and 40, and LANE_ERR_LIMIT 3 written
@@ -433,7 +437,7 @@ cex_bad_management_copy.
 3.1 Model and bond model
 ------------------------
 
-The model's 24 self-tests run under pytest in ``make -C dv/hbl test`` and
+The model's 26 self-tests run under pytest in ``make -C dv/hbl test`` and
 pass. The bond model's five tests check pass-through, stuck and bridged lanes
 from reset and from a start cycle on data and management lanes, open lanes,
 the flip rate (one in 50 over 10,000 cycles) and directed corruption. They
@@ -442,9 +446,12 @@ pass under both simulators.
 3.2 Pair
 --------
 
-The results below are those of ``make -C dv/hbl test -j3`` under the team's
-simulator, on the fixed seed of each test, after the changes of the
-datasheet's training protocol. The figures were measured by the same target.
+The results below are those of one run of ``make -C dv/hbl test -j3`` under
+the team's simulator, on the fixed seed of each test, with the framed
+management messages and the rejoin flag of the datasheet's sections 8.1 and
+8.4. The run passed 79 cases (26 model self-tests, 5 bond model tests and
+48 pair tests) and failed none, in 25 min of wall-clock time on a shared
+machine. The figures were measured by the same target.
 
 .. table:: Pair test results
 
@@ -461,9 +468,9 @@ datasheet's training protocol. The figures were measured by the same target.
    zero_load                   Pass    64 flits and 64 credits each way, all two cycles
    throughput_one_vc           Pass    800 flits in 900 cycles each way
    throughput_two_vcs          Pass    900 flits in 900 cycles each way
-   flips_1000                  Pass    22 and 13 frames corrupted, CNT_CRC_ERR equal, longest
+   flips_1000                  Pass    19 and 14 frames corrupted, CNT_CRC_ERR equal, longest
                                        flit 7 cycles
-   flips_100                   Pass    74 and 65 frames corrupted, CNT_CRC_ERR equal, longest
+   flips_100                   Pass    71 and 79 frames corrupted, CNT_CRC_ERR equal, longest
                                        flit 44 cycles
    train_under_flips           Pass
    repair_at_reset             Pass
@@ -478,9 +485,9 @@ datasheet's training protocol. The figures were measured by the same target.
    sequence_wrap               Pass    9 wraps reached flit 64 with four flits unacknowledged
    sideband                    Pass
    sideband_stuck              Pass
-   train_cycles                Pass    1,554 out of reset and on requests in one cycle, 1,794
-                                       and 1,520 on a request on A, cycles 1, 36, 1,555 and
-                                       1,794 of the one-sided table, 34 CRC errors at B
+   train_cycles                Pass    1,602 out of reset and on requests in one cycle, 1,862
+                                       and 1,568 on a request on A, cycles 1, 36, 1,603 and
+                                       1,862 of the one-sided table, 34 CRC errors at B
    counter_sat                 Pass
    cex_ack_and_nak             Pass
    cex_ack_passes_send         Pass
@@ -489,16 +496,16 @@ datasheet's training protocol. The figures were measured by the same target.
    cex_lost_credit_frame       Pass
    cex_credit_at_retrain       Pass
    cex_bad_management_copy     Pass    Stimulus changed, section 3.2
-   cex_forged_management_copy  Pass    43 forged copies each way over three trainings
+   cex_forged_management_copy  Pass    41 forged copies each way over three trainings
    cex_ready_lost              Pass
    cex_down_one_side           Pass
-   cex_frames_never_good       Pass    A active four times for 1,124 cycles each
-   reset_ports                 Pass    41 reset cycles with a flit, a credit and a sideband word
+   cex_frames_never_good       Pass    A active four times for 1,144 cycles each
+   reset_ports                 Pass    49 reset cycles with a flit, a credit and a sideband word
                                        on each half per reset, both messages read back whole
-                                       from the lanes, active 1,554 cycles after each release
+                                       from the lanes, active 1,602 cycles after each release
                                        in attempt 0
    reset_registers             Pass    STATUS read ACTIVE, MAP, READY and ACTIVE before the four
-                                       resets, active 1,554 cycles after each release
+                                       resets, active 1,602 cycles after each release
    error_window                Pass    No retrain on 12 crossings with both errors and three
                                        bad frames, A left active three cycles after the 16th
                                        error and after the fourth in one window
@@ -509,13 +516,17 @@ datasheet's training protocol. The figures were measured by the same target.
                                        0x100, one a cycle earlier 0x101. COUNTER_SAT reads set
                                        after a clearing write in the cycle of the saturating
                                        check or before it
+   false_train_retries_0       Pass    Attempts 1 to 9 each active 1,602 cycles after the
+                                       requests on both halves, no failed step
+   false_train_retries_3       Pass    As false_train_retries_0
+   rejoin_a_first_100          Pass    B active 1,862 cycles after its request (TRAIN_CYCLES
+                                       1,862), A 1,603 cycles after it (TRAIN_CYCLES 1,552)
+   rejoin_a_first_1000         Pass    As rejoin_a_first_100
+   rejoin_b_first_100          Pass    As rejoin_a_first_100 with the halves swapped
+   rejoin_b_first_1000         Pass    As rejoin_b_first_100
+   lane_limit_lowered          Pass    Pattern cycle 0 toward B 56 cycles after the requests,
+                                       five errors, lane 75 repaired, no assertion message
    ==========================  ======  =========================================================
-
-The last five rows are from a run of ``make -C dv/hbl test -j4`` in which
-all 24 model self-tests, the five bond model tests and the 41 pair tests
-passed, with the figures of the other rows unchanged. The five tests were
-also run one by one under Verilator (``SIM=verilator``) and passed with the
-same figures.
 
 Two tests were changed after a first run of the suite, and their results are
 from that run's successors. cex_frames_never_good failed first on a fault of
@@ -523,7 +534,7 @@ the testbench: a corruption set at the falling edge of a cycle was not seen
 by the model's frame check, which read the lanes before it. The model now
 takes each directed corruption into the next cycle's check. The stimulus of
 cex_bad_management_copy moved the corrupted lane every 37 cycles, so every
-lane carried corrupted bits within every long message of 235 bits. Because
+lane carried corrupted bits within every long message. Because
 each lane's copy is checked from that lane's bits alone (section 8.1 of the
 datasheet), no MAP message could be taken, and both halves timed out in the
 map step of attempt 0. This agrees with the datasheet, so the test was wrong
@@ -531,13 +542,17 @@ and not the design. The lane now moves every 300 cycles, which leaves at
 least two lanes with every copy whole. Both failures were seen again, in the
 same cycle, with a second seed (101 and 129) before these changes.
 
-Under Verilator, ``make -C dv/hbl test -j3 SIM=verilator`` passed in full
-as well (24 model self-tests, 5 bond tests and 36 pair tests), with the same
-figures except those of the random flips. The bond model draws its flips
-from the simulator's own generator, so flips_1000 corrupted 15 and 18 frames
-and flips_100 70 and 75 frames, each equal to CNT_CRC_ERR. That run was made
-before the last change of the makefile's list of known issues, which it does
-not read for a passing test.
+The suite was not run under Verilator with the framed messages and the
+rejoin flag.
+
+3.3 Management channel
+----------------------
+
+``make -C dv/unit test UNIT=hblmgmt`` passed its five cases in 29 s on the
+same RTL. Every whole copy was reported in its cycle (28 back to back, 92
+in the short cuts, 508 in the long cuts and 150 of the random stream) and
+no other window. The transmitter put its first bit on the lanes one cycle
+after ``send_i``, at every one of the 60 sends.
 
 4. Known issues and open points
 ===============================
@@ -546,15 +561,26 @@ Tests that fail are listed in ``KNOWN_ISSUES`` of ``dv/hbl/Makefile``, so
 that they do not fail the target, and stay in the suite until the RTL or the
 datasheet is fixed. No pair test fails at present, and the list is empty.
 
-The six issues of the first runs were resolved by the change of the
+The six issues of the first runs were resolved by earlier changes of the
 datasheet's training protocol. The count of one CRC error after a clean
 training, the state word running back to zero and the alternating retrains
-after a one-sided request are gone, the training time of 1,554 cycles is now
-the datasheet's, and cex_ready_lost ends with the link active. The failure of
-cex_bad_management_copy was a fault of the test (section 3.2).
+after a one-sided request are gone, and cex_ready_lost ends with the link
+active. The failure of cex_bad_management_copy was a fault of the test
+(section 3.2).
 
 The following points of the datasheet are open or ambiguous, or are not
 checked, and the tests take the reading given.
+
+* In all four rejoin tests the first half had gone down on the other's DOWN
+  before the later request's TRAIN reached it, so it joined from down
+  (TRAIN_CYCLES 1,552). The check also accepts a join during the first
+  half's own training (the gap plus 1,603), but no test reaches that case.
+  At a gap of 100 cycles the first half goes down 103 cycles after its
+  request and takes the later TRAIN 151 cycles after it.
+* No test corrupts management copies so as to check the claim of section
+  8.1 that a window of one form over the head of a copy of the other form
+  differs from every good copy in at least five bits, nor the windows with
+  bit errors that section 14 names.
 
 * A sideband mismatch of the copies taken in the last counting cycle of an
   activation falls as an event in the first cycle in which the half is no
