@@ -742,6 +742,7 @@ module sw_hbl_link_ctrl
              rx_wait_q && rx_count_q == '0 && state_q == LINK_PATTERN |-> pattern_rx_done_i)
   `SW_ASSERT(done_only_on_time, rx_wait_q && pattern_rx_done_i |-> rx_count_q == '0)
   `SW_ASSERT(message_names_attempt, state_q != LINK_DOWN |-> msg_attempt_q == attempt_q)
+  `SW_ASSERT(down_clears_retries, state_q == LINK_DOWN |-> retries_q == '0)
   `SW_ASSERT(receiving_only_active, receiving_q |-> active_o)
   `SW_ASSERT(trigger_needs_good_frame, trigger_q && active_o |-> receiving_q)
   `SW_ASSERT(window_idle_before_good_frame,
