@@ -27,7 +27,8 @@ HBL_PASS_RUNS := hbl_link.base \
                  hbl_pipeline.base \
                  hbl_training.base \
                  hbl_training.retries2 \
-                 hbl_training.lossless
+                 hbl_training.lossless \
+                 hbl_training.one_loss
 
 # Copies without a rule that was taken for speed alone. They must pass, and
 # stay out of make model to keep it short.
@@ -55,7 +56,8 @@ HBL_FAIL_RUNS := hbl_link.short_flit_bound \
                  hbl_training.always_rejoin \
                  hbl_training.rejoin_after_give_up \
                  hbl_training.down_on_newer \
-                 hbl_training.down_on_newer_retries
+                 hbl_training.down_on_newer_retries \
+                 hbl_training.no_fail_from_down
 
 PASS_RUNS := epoch_barrier.base \
              drain_pipeline.mesh221 \
@@ -82,6 +84,9 @@ FAIL_RUNS := epoch_barrier.drop_not_boundary \
              $(HBL_FAIL_RUNS)
 
 SET = -e 's/^\(  $(1) *: *\)[^;]*;/\1$(2);/'
+
+# Training runs without a loss budget never count a lost message
+NO_LOSS = -e '/^cover "both active after a lost/,/^$$/d'
 
 config.base              :=
 config.mesh221           := $(call SET,MX,2) $(call SET,MY,2) $(call SET,MZ,1)
@@ -124,25 +129,30 @@ config.slot_from_seq          := $(call SET,SLOT_POINTERS,false)
 config.rewind_before_ack      := $(call SET,REWIND_AFTER_ACK,false)
 config.send_behind_ack        := $(call SET,SEND_FOLLOWS_ACK,false)
 config.send_after_rewind      := $(call SET,REWIND_BEATS_SEND,false)
-config.map_only               := $(call SET,MAP_WITH_READY,false)
+config.map_only               := $(call SET,MAP_WITH_READY,false) $(NO_LOSS)
 config.bad_copy               := $(call SET,CHECK_COPIES,false)
 config.any_attempt            := $(call SET,CHECK_ATTEMPT,false)
-config.silent_down            := $(call SET,ANNOUNCE_DOWN,false) \
-                                 -e '/^cover "a down half joined/,/^$$/d'
+config.silent_down            := $(call SET,ANNOUNCE_DOWN,false) $(NO_LOSS) \
+                                 -e '/^cover "a down half/,/^$$/d'
 config.reset_on_active        := $(call SET,RESET_ON_GOOD_FRAME,false)
 config.ungated_trigger        := $(call SET,GATE_ERRORS,false)
 config.retries2               := $(call SET,RETRIES,2) $(call SET,ERROR_TRIGGERS,false) \
                                  $(call SET,ACTIVE_REQUEST,false) $(call SET,ONE_DOWN_REQUEST,false) \
-                                 -e '/^cover "error triggers reach/,/^$$/d'
-config.old_copy               := $(call SET,STEP_ON_OLD_COPY,true)
+                                 -e '/^cover "error triggers reach/,/^$$/d' $(NO_LOSS)
+config.old_copy               := $(call SET,STEP_ON_OLD_COPY,true) $(NO_LOSS)
 config.no_half_tie            := $(call SET,NEWER_AT_HALF,false)
-config.lossless               := $(call SET,LOSSLESS,true) $(call SET,ERROR_TRIGGERS,false) \
+without_losses                := $(call SET,LOSSLESS,true) $(call SET,ERROR_TRIGGERS,false) \
                                  $(call SET,DOWN_REQUEST,true) $(call SET,START_FLAGS,true) \
                                  -e '/^cover "failed steps reach/,/^$$/d' \
                                  -e '/^cover "error triggers reach/,/^$$/d' \
                                  -e '/^cover "an active half timed out/,/^$$/d'
+config.lossless               := $(without_losses) $(NO_LOSS) \
+                                 -e '/^cover "a down half failed/,/^$$/d'
+config.one_loss               := $(without_losses) $(call SET,LOST_MESSAGES,1) $(call SET,RETRIES,2)
+config.no_fail_from_down      := $(config.one_loss) $(call SET,FAIL_FROM_DOWN,false)
 config.no_rejoin              := $(config.lossless) $(call SET,JOIN_FROM_DOWN,false) \
                                  $(call SET,RESTART_ON_NEWER_DOWN,false) \
+                                 $(call SET,FAIL_FROM_DOWN,false) \
                                  -e 's/placed ? second : first)/first)/'
 config.always_rejoin          := $(call SET,JOIN_NEEDS_REQUEST,false)
 config.rejoin_after_give_up   := $(call SET,GIVE_UP_CLEARS_REJOIN,false)
@@ -173,7 +183,7 @@ expect.rewind_before_ack      := invariant "send pointer between the oldest and 
 expect.send_behind_ack        := invariant "send pointer between the oldest and the write pointer" failed
 expect.send_after_rewind      := a waiting flit was not delivered in time
 expect.bad_copy               := peer active in an attempt never joined
-expect.any_attempt            := peer active in an attempt never joined
+expect.any_attempt            := invariant "at most FAIL_BOUND failed steps between retrain requests or good frames" failed
 expect.reset_on_active        := invariant "at most FAIL_BOUND failed steps between retrain requests or good frames" failed
 expect.ungated_trigger        := invariant "at most TRIGGER_BOUND error triggers between good frames" failed
 expect.no_half_tie            := invariant "halves in different attempts agree which one is newer" failed
@@ -182,6 +192,7 @@ expect.always_rejoin          := invariant "at most FAIL_BOUND failed steps betw
 expect.rejoin_after_give_up   := invariant "at most FAIL_BOUND failed steps between retrain requests or good frames" failed
 expect.down_on_newer          := deadlock
 expect.down_on_newer_retries  := invariant "at most FAIL_BOUND failed steps between retrain requests or good frames" failed
+expect.no_fail_from_down      := deadlock
 
 deadlock.epoch_barrier  := stuttering
 deadlock.drain_pipeline := stuck
@@ -215,7 +226,7 @@ hbl-variants: $(HBL_VARIANT_RUNS:%=$(BUILD)/%.pass)
 
 # A failing copy runs one thread, so that the first error found, which
 # the expected message names, does not depend on thread timing
-$(HBL_FAIL_RUNS:%=$(BUILD)/%.c): THREADS = 1
+$(HBL_FAIL_RUNS:%=$(BUILD)/%.c): override THREADS = 1
 
 LONG_RUNS := axi_order.mixed_tags axi_order.mixed_ids axi_order.mixed_full
 
@@ -225,6 +236,9 @@ mixed-full: $(BUILD)/axi_order.mixed_full.pass
 $(LONG_RUNS:%=$(BUILD)/%.c):    THREADS    = $(FULL_THREADS)
 $(LONG_RUNS:%=$(BUILD)/%.pass): TIME_LIMIT = $(FULL_TIME_LIMIT)
 $(LONG_RUNS:%=$(BUILD)/%.pass): RUN_LIMIT  = prlimit --as=$(FULL_MEMORY)
+
+# The base config is shared by every model
+$(BUILD)/hbl_training.base.m: config.base = $(NO_LOSS)
 
 # A run's copy of its model depends on this file too, which holds its config
 $(BUILD)/%.m: $$(call model,$$*).m Makefile | $(BUILD)

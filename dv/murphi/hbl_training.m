@@ -11,7 +11,8 @@
 -- lanes as a stream that repeats its latest message, so a message can be
 -- overtaken by the next one before the peer reads it (lost) or read late
 -- (stale). TRAIN goes out once per attempt and is then overtaken by
--- PATTERN. A copy that fails its CRC is dropped and changes nothing. The
+-- PATTERN, and a half that moves on before that copy has ended cuts it.
+-- A copy that fails its CRC is dropped and changes nothing. The
 -- pattern step of a half that took the peer's TRAIN ends with a map of the
 -- incoming direction or with a failure, and every training step can time
 -- out at any moment. Frames flow only while both halves are active in one
@@ -22,7 +23,7 @@
 -- once, while it is active or while it is down, a down half alone or in
 -- one cycle with the other. A down half that was asked to train, and has
 -- neither become active nor given up since, joins the peer's newer attempt
--- on its TRAIN.
+-- on its TRAIN and fails a step on any other newer message but DOWN.
 
 const
   NUM_MAPS : 2;
@@ -41,7 +42,10 @@ const
   -- Run without lost messages and without unrepairable maps, in which a
   -- step or an active half times out only when no other rule of either
   -- half can fire. Every end state must then have both halves active.
-  LOSSLESS : false;
+  -- A loss budget lets LOST_MESSAGES copies be overwritten before the
+  -- peer took them, the single TRAIN copy included.
+  LOSSLESS      : false;
+  LOST_MESSAGES : 0;
 
   -- Requests while active, on one down half alone, and a request of its
   -- own for a down half besides the one that an active or down half can
@@ -71,9 +75,9 @@ const
   -- half that does not announce it, whose peer then goes down on its own
   -- retries or on the time-out without a good frame. NEWER_AT_HALF is the
   -- larger number winning at a distance of exactly half the modulus.
-  -- JOIN_FROM_DOWN and the three rules after it are the rejoin of a down
-  -- half: only with its flag, not after giving up, and a restart instead
-  -- of down on a newer DOWN.
+  -- JOIN_FROM_DOWN and the four rules after it are the rejoin of a down
+  -- half: only with its flag, not after giving up, a restart instead of
+  -- down on a newer DOWN, and a failed step on another newer kind.
   CHECK_COPIES          : true;
   CHECK_ATTEMPT         : true;
   ANNOUNCE_DOWN         : true;
@@ -85,6 +89,7 @@ const
   JOIN_NEEDS_REQUEST    : true;
   GIVE_UP_CLEARS_REJOIN : true;
   RESTART_ON_NEWER_DOWN : true;
+  FAIL_FROM_DOWN        : true;
 
 type
   half_t  : scalarset(2);
@@ -140,8 +145,11 @@ var
   -- Ghost flags for covers, held only until the next message is sent
   no_frame_fail : boolean;
   down_join     : boolean;
-  -- The peer took the copy on the lane, in the run without losses
+  down_fail     : boolean;
+  -- The peer took the copy on the lane, and the copies overwritten
+  -- before it took them, in the run without losses
   taken    : array [half_t] of boolean;
+  lost     : 0..LOST_MESSAGES;
 
 -- ----------------------------------------------------------------------------
 -- Messages
@@ -373,7 +381,8 @@ begin
   -- numbers and announces the newest in its DOWN message, and its next
   -- attempt follows the newest, so that a stale message of the peer cannot
   -- stop it. A half that was asked to train, and has neither been active
-  -- nor given up since, joins a newer attempt on its TRAIN instead.
+  -- nor given up since, takes a newer attempt as a training half does
+  -- instead, except a DOWN.
   if r.state = DOWN then
     if newer(m.gen, r.gen) then
       if JOIN_FROM_DOWN & (r.rejoin | !JOIN_NEEDS_REQUEST) & m.kind = TRAIN then
@@ -381,6 +390,11 @@ begin
         r.aligned := true;
         joined := true;
         rejoined := true;
+      elsif FAIL_FROM_DOWN & (r.rejoin | !JOIN_NEEDS_REQUEST)
+            & m.kind != DOWN_MSG then
+        assert m.kind != ACTIVE_MSG "peer active in an attempt never joined";
+        failed := true;
+        fail_after(r, m.gen);
       else
         r.gen := m.gen;
       end;
@@ -478,10 +492,19 @@ begin
   if rejoined then
     down_join := true;
   end;
+  if failed & before.kind = DOWN_MSG then
+    down_fail := true;
+  end;
   if LOSSLESS & same(m, lane[peer(h)]) then
     taken[peer(h)] := true;
   end;
   if !same(before, message(h)) then
+    -- The copy in flight is abandoned, so a TRAIN left before its single
+    -- copy ended never arrives
+    if before.kind = TRAIN & same(lane[h], before) then
+      undefine lane[h];
+      lane[h].valid := false;
+    end;
     changed(h, joined & STEP_ON_OLD_COPY ? BY_JOIN : BY_MESSAGE);
   end;
 end;
@@ -531,7 +554,7 @@ function may_send(h: half_t): boolean;
 begin
   return !same(lane[h], message(h))
          & !(!ANNOUNCE_DOWN & halves[h].state = DOWN)
-         & (!LOSSLESS | taken[h] | !lane[h].valid);
+         & (!LOSSLESS | taken[h] | !lane[h].valid | lost < LOST_MESSAGES);
 end;
 
 -- A rule of either half other than a time-out, an error trigger or a
@@ -568,6 +591,8 @@ begin
   end;
   no_frame_fail := false;
   down_join := false;
+  down_fail := false;
+  lost := 0;
 end;
 
 startstate "reset"
@@ -620,18 +645,23 @@ end;
 -- Rules
 -- ----------------------------------------------------------------------------
 -- A half that goes down without announcing it leaves its last message. In
--- the run without losses a message stays until the peer has taken it.
+-- the run without losses a message stays until the peer has taken it, or
+-- is lost within the budget.
 ruleset h: half_t do
   rule "send"
     may_send(h)
   ==>
   begin
+    if LOSSLESS & lane[h].valid & !taken[h] then
+      lost := lost + 1;
+    end;
     lane[h] := message(h);
     taken[h] := false;
     undefine halves[h].change;
     undefine halves[h].crossed;
     no_frame_fail := false;
     down_join := false;
+    down_fail := false;
   end;
 end;
 
@@ -879,6 +909,12 @@ cover "both active after both were retrained"
 
 cover "a down half joined the peer's attempt"
   down_join;
+
+cover "a down half failed a step on a newer message"
+  down_fail;
+
+cover "both active after a lost message"
+  lost > 0 & both_active();
 
 cover "failed steps reach FAIL_BOUND"
   fails = FAIL_BOUND;
