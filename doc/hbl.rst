@@ -1284,10 +1284,13 @@ down halves also in one cycle. A request on a down half can fall between
 any two steps of the other half. Attempt numbers count modulo 16 and are
 compared exactly as section 8.3 gives.
 
-The model has no cycles, so three timing facts are written as ordering
+The model has no cycles, so four timing facts are written as ordering
 rules. A copy is taken at most three cycles after its sender's message
 changed, and copies come at least 39 cycles apart, so a half takes at most
-one copy while its own lane still holds its previous message. Steps that
+one copy while its own lane still holds its previous message. The single
+TRAIN copy lasts 47 cycles, and the copy in flight is abandoned when the sender's message changes (section 8.1). A TRAIN whose
+sender takes another message before the copy has ended is therefore
+removed from the lanes and never taken. Steps that
 end on a timer or a request lie hundreds of cycles apart, and in the runs of
 section 13.5 they wait until the peer's lane holds the peer's current
 message. The variant ``hbl_training.old_copy`` lets one such step fall while
@@ -1306,7 +1309,12 @@ a state in which no other rule of either half can fire, that is, only while
 it waits for something that cannot come. It starts from reset and from both
 halves down with any two attempt numbers and either rejoin flag, and gives
 each half one request while active and another while down, in either order
-and at any distance. The model checks the following.
+and at any distance. The run ``hbl_training.one_loss`` is the same run with
+one lost message. A half may overwrite one copy that the peer has not taken,
+at any point of the run, whether it is the single TRAIN copy or a copy of a
+message that repeats, so any message of the handshake can be the lost one.
+It runs at TRAIN_RETRIES = 2 for the reason given in section 13.8. The
+model checks the following.
 
 * Two active halves use matching maps: each transmitter uses the map that its
   peer's receiver computed.
@@ -1319,8 +1327,9 @@ and at any distance. The model checks the following.
   was in. An old message that wrapped to look newer would break this.
 * Every state from which no rule leads elsewhere has both halves active in
   one attempt or both down (deadlock check), and from every state such a
-  state can be reached (liveness). In ``hbl_training.lossless`` only both
-  halves active in one attempt count, in both checks.
+  state can be reached (liveness). In ``hbl_training.lossless`` and
+  ``hbl_training.one_loss`` only both halves active in one attempt count,
+  in both checks.
 * Between two retrain requests, error triggers or good frames the two
   halves fail at most 2(TRAIN_RETRIES + 1) steps in all, so the retries
   bound the attempts of a link that carries no frame. The runs reach this
@@ -1332,8 +1341,11 @@ and at any distance. The model checks the following.
   link that never carries a frame. The run at TRAIN_RETRIES = 1 reaches
   this bound (cover point), and both runs reach an active half's time-out
   without a good frame.
-* A down half joins the peer's attempt, and in ``hbl_training.lossless``
-  both halves become active after requests on both (cover points).
+* A down half joins the peer's attempt, and a down half with its rejoin
+  flag set fails a step on a newer message other than TRAIN. In
+  ``hbl_training.lossless`` both halves become active after requests on
+  both, and in ``hbl_training.one_loss`` they do so after a lost message
+  (cover points).
 
 13.4 Rules
 ----------
@@ -1403,18 +1415,24 @@ The models fix the following rules.
     every software request that starts a training. It is cleared when the
     half becomes active and when the half gives up (a failed step with its
     retries used up takes it down), and going down on the peer's DOWN
-    leaves it as it is. A down half whose flag is set joins a newer attempt
-    on the peer's TRAIN exactly as a training half does. A training half
-    whose flag is set and that takes a DOWN of a newer attempt starts the
+    leaves it as it is. A down half whose flag is set takes a message of a
+    newer attempt other than DOWN exactly as a training half does. It
+    joins the attempt on the peer's TRAIN, and any other kind fails a step
+    in the message's attempt. That step starts the attempt after the
+    message's while a retry remains, and otherwise takes the half down in
+    the message's attempt with its flag cleared. A training half whose
+    flag is set and that takes a DOWN of a newer attempt starts the
     attempt after that one instead of going down, with no failed step and
     no retry counted, and a DOWN of its own attempt takes it down. A join
-    from down starts with the retry count that entering down cleared. This
-    cannot hand out fresh counts without a request, because a half with
-    the flag goes down only on a DOWN of its own attempt, sent by a peer
-    that is down itself. With these rules requests on the two down halves
-    bring the link up in either order and at any distance, while a half
-    that gave up, or whose activation ended without a good frame, stays
-    down until its own request. Section 13.8 gives the runs that fixed
+    or a failed step from down starts from the retry count that entering
+    down cleared. This cannot hand out fresh counts without a request,
+    because a half with the flag goes down only on a DOWN of its own
+    attempt, sent by a peer that is down itself. With these rules requests
+    on the two down halves bring the link up in either order and at any
+    distance, also when one management message is lost while a retry
+    remains for it, and a half that gave up, or whose activation ended
+    without a good frame, stays down until its own request. Section 13.8
+    gives the runs that fixed
     each part. A half counts errors toward a retrain only from the first
     good frame of its activation, so a retrain trigger needs a peer that
     was active in the same attempt. The announcement was needed for progress before rule 16,
@@ -1455,28 +1473,29 @@ also runs the copies of section 13.6. ``make model`` runs the same models
 and copies together with those of the node and the AXI5 network interface,
 and was not run for the table. Every run passes and reaches every cover
 point of its model. The machine was shared with other jobs, and the times
-depend on its load. The target ran at a load average of 7 to 9 on eight
-cores and took 621 s in all, compilation and copies included. The copy
-``hbl_training.down_on_newer_retries`` was added after that run and took
-41 s alone. Each run is limited to five minutes, and a run that reaches the
-limit fails.
+depend on its load. The target ran at a load average of 2 to 3 on eight
+cores and took 494 s in all, compilation and copies included. Each
+run is limited to five minutes, and a run that reaches the limit fails.
 
 .. table:: Model runs
 
    =====================  ======================================  =========  ======
    Run                    Size                                    States     Time
    =====================  ======================================  =========  ======
-   hbl_link.base          3 credits and entries, numbers mod 8,     375,168  21 s
+   hbl_link.base          3 credits and entries, numbers mod 8,     375,168  14 s
                           counts mod 4, time-out 4
-   hbl_pipeline.base      3 slots, numbers mod 8, time-out 4        203,808  8 s
-   hbl_training.base      2 maps, TRAIN_RETRIES = 1, error        1,468,748  139 s
+   hbl_pipeline.base      3 slots, numbers mod 8, time-out 4        203,808  6 s
+   hbl_training.base      2 maps, TRAIN_RETRIES = 1, error        1,506,854  95 s
                           triggers without limit, one request
                           per half, attempts mod 16
-   hbl_training.retries2  2 maps, TRAIN_RETRIES = 2, no error       966,391  93 s
+   hbl_training.retries2  2 maps, TRAIN_RETRIES = 2, no error       998,977  63 s
                           triggers, one request per half on
                           both down halves in one cycle,
                           attempts mod 16
-   hbl_training.lossless  2 maps, TRAIN_RETRIES = 1, no lost        116,677  9 s
+   hbl_training.lossless  2 maps, TRAIN_RETRIES = 1, no lost        117,540  8 s
+                          message, no error triggers, two
+                          requests per half, attempts mod 16
+   hbl_training.one_loss  2 maps, TRAIN_RETRIES = 2, one lost       484,026  31 s
                           message, no error triggers, two
                           requests per half, attempts mod 16
    =====================  ======================================  =========  ======
@@ -1488,18 +1507,22 @@ The three copies pass, and ``hbl_training.old_copy`` fails with the rejoin
 of rule 12 (section 13.8). The training variants run at TRAIN_RETRIES = 1.
 In ``hbl_training.silent_down`` no half is ever down with its rejoin flag
 set, since only the peer's DOWN takes a half down without giving up, so
-its cover of a join from down is left out. The table gives the runs at a
-load average of 7 to 9.
+its covers of a join and of a failed step from down are left out. No TRAIN
+is lost in ``hbl_training.lossless``, so it cannot reach a failed step from
+down and leaves that cover out. Only ``hbl_training.one_loss`` has the
+cover of a lost message. The table gives the runs of that target at a load
+average of 2 to 3. The count of ``hbl_training.old_copy`` is the number of
+states explored up to its first error, which varies with thread timing.
 
 .. table:: Variant runs
 
    ==========================  =========  ======  ==========================
    Run                         States     Time    Result
    ==========================  =========  ======  ==========================
-   hbl_link.no_resume_rewind     445,952  26 s    Pass
-   hbl_training.map_only       1,367,864  120 s   Pass
-   hbl_training.silent_down    1,348,209  112 s   Pass
-   hbl_training.old_copy         408,276  17 s    Fails the bound of
+   hbl_link.no_resume_rewind     445,952  15 s    Pass
+   hbl_training.map_only       1,405,970  89 s    Pass
+   hbl_training.silent_down    1,384,972  93 s    Pass
+   hbl_training.old_copy         322,252  9 s     Fails the bound of
                                                   2(TRAIN_RETRIES + 1)
                                                   failed steps
    ==========================  =========  ======  ==========================
@@ -1512,14 +1535,19 @@ given, which ``make model`` checks. The first three show that the progress
 bounds are exact. The others are deliberate faults in copies of the models,
 never in the product. The copies run with one verifier thread, so that the
 first error found does not depend on thread timing. The training copies run
-at TRAIN_RETRIES = 1. Since the training model counts attempts modulo 16,
+at TRAIN_RETRIES = 1, except ``no_fail_from_down``, which runs at 2 as
+``hbl_training.one_loss`` does. Since the training model counts attempts modulo 16,
 the copy ``bad_copy`` meets the join check first, where it met the bound on
-the attempt distance, which the model no longer has. The copy ``no_half_tie``
-fails in the start state with both halves down 8 apart. The copies
-``no_rejoin`` and ``down_on_newer`` change ``hbl_training.lossless``, and
-``no_rejoin`` starts both halves down in one attempt, as after an active
-pair went down. Its deadlock is the fault that the rejoin mends (section
-13.8).
+the attempt distance, which the model no longer has. The copy ``any_attempt``
+meets the bound of failed steps first, because a half that goes down on
+the peer's DOWN of an older attempt has its retry count cleared and then
+fails steps from down afresh. The copy ``no_half_tie`` fails in the start
+state with both halves down 8 apart. The copies ``no_rejoin`` and
+``down_on_newer`` change ``hbl_training.lossless``, and ``no_rejoin``
+starts both halves down in one attempt, as after an active pair went down.
+Its deadlock is the fault that the rejoin mends (section 13.8). The copy
+``no_fail_from_down`` changes ``hbl_training.one_loss``, and its deadlock
+is the fault that the failed step from down mends (section 13.8).
 
 .. table:: Copies that must fail
 
@@ -1548,8 +1576,9 @@ pair went down. Its deadlock is the fault that the rejoin mends (section
                                          advances the rewound pointer         time
    hbl_training.bad_copy                 A message is taken from a copy       Peer active in an attempt never
                                          whose CRC-16 failed                  joined
-   hbl_training.any_attempt              Messages of older attempts are       Peer active in an attempt never
-                                         taken                                joined
+   hbl_training.any_attempt              Messages of older attempts are       Invariant "at most FAIL_BOUND
+                                         taken                                failed steps between retrain
+                                                                              requests or good frames"
    hbl_training.reset_on_active          An active half resets its retry      Invariant "at most FAIL_BOUND
                                          count on becoming active             failed steps between retrain
                                                                               requests or good frames"
@@ -1560,7 +1589,7 @@ pair went down. Its deadlock is the fault that the rejoin mends (section
                                          apart neither is newer               attempts agree which one is
                                                                               newer"
    hbl_training.no_rejoin                No rejoin flag, so a down half       Deadlock
-                                         never joins
+                                         only notes newer attempts
    hbl_training.always_rejoin            A down half joins a newer TRAIN      Invariant "at most FAIL_BOUND
                                          without its rejoin flag              failed steps between retrain
                                                                               requests or good frames"
@@ -1572,6 +1601,9 @@ pair went down. Its deadlock is the fault that the rejoin mends (section
    hbl_training.down_on_newer_retries    The same change in the base run      Invariant "at most FAIL_BOUND
                                                                               failed steps between retrain
                                                                               requests or good frames"
+   hbl_training.no_fail_from_down        A down half with its rejoin flag     Deadlock
+                                         only notes a newer message other
+                                         than TRAIN
    ====================================  ===================================  ===================================
 
 13.7 Counterexamples as tests
@@ -1649,6 +1681,17 @@ the bond model dropping the named frames.
   requested within a few cycles, before either has taken the other's DOWN.
   Each half takes the other's DOWN of a newer attempt and must restart
   after it instead of going down, and both halves must become active.
+* A lost TRAIN toward a flagged down half. Both halves are active in one
+  attempt and go down, as in the case of requests far apart. A request
+  reaches half A, which goes down again on half B's DOWN of its attempt
+  with its rejoin flag set. A request reaches half B 340 and 2,360 cycles
+  after the first, and half B's single TRAIN copy is lost toward half A,
+  with no lane and no voted copy checking good. Half A must fail a step on
+  half B's first PATTERN copy and start the attempt after it, half B must
+  join that attempt on half A's TRAIN, and both halves must become active
+  with matching maps. The test runs both orders. The training model found
+  the case with requests in one cycle (copy
+  ``hbl_training.no_fail_from_down``).
 * A half that gave up. One half uses up its retries while the other is
   still training in a newer attempt. The half that gave up must stay down
   when the other's next TRAIN arrives, and come up only on its own
@@ -1684,22 +1727,26 @@ that counts errors triggers within 35 cycles and one that does not yet
 count them times out before the half's own later pattern step can. And a
 half puts each new message on its lanes before its next step ends, so its
 lane never holds a message older than its last step, which the peer can
-still miss. Requests on one down half whose messages are lost are not
+still miss. Only the single TRAIN copy is cut in the model. A copy of
+another kind stays on the lanes after its sender has moved on, also where
+the RTL cut it before its end, so the model allows more takes than the RTL
+there. Requests on one down half whose messages are lost are not
 modelled one by one. Their outcome, both halves down with any two attempt
 numbers, is a start state. Each half takes one request in
 ``hbl_training.base``, while active or while down, and the run at
 TRAIN_RETRIES = 2 has only requests on both down halves in one cycle. Only
-``hbl_training.lossless`` gives a half a request while active and another
-while down. That run has no lost
-message, no unrepairable map and no error trigger, so it shows that
-requests on two down halves bring the link up, and not that they do so
-while messages are still lost, where the other runs allow both halves to
-end down. It does not start from an active pair that goes down, since
-nothing takes a pair down without a loss, and its down start states stand
-for that case. In ``make model`` no step on a timer or a request falls in the
+``hbl_training.lossless`` and ``hbl_training.one_loss`` give a half a
+request while active and another while down. These runs have no
+unrepairable map and no error trigger, and at most one lost message, in
+``hbl_training.one_loss`` at TRAIN_RETRIES = 2. They show that requests on
+two down halves bring the link up without a loss and with one lost message,
+and not that they do so while more messages are lost, where the other runs
+allow both halves to end down. They do not start from an active pair that
+goes down, since nothing takes a pair down without a loss, and their down
+start states stand for that case. In ``make model`` no step on a timer or a request falls in the
 three cycles after the peer's message changed. The variant
-``hbl_training.old_copy`` allows it at TRAIN_RETRIES = 1 and passes, and no
-run allows it at 2. The run at TRAIN_RETRIES = 2 has no error triggers. No
+``hbl_training.old_copy`` allows it at TRAIN_RETRIES = 1 and fails, as
+given below, and no run allows it at 2. The run at TRAIN_RETRIES = 2 has no error triggers. No
 run has TRAIN_RETRIES above 2, or values of TRAIN_RETRIES, STEP_TIMEOUT or
 TRAIN_LEN that differ between the halves. A race of the run trigger against
 the peer's TRAIN is shown only by the testbench.
@@ -1754,13 +1801,14 @@ Two halves with the flag could hand each other fresh counts in this way, so
 a larger bound was not sought. Clearing the flag on giving up, without the
 restart on a newer DOWN, fails the same bound (copy
 ``hbl_training.down_on_newer_retries``). From both halves down in
-attempts 6 and 15 and requests in one cycle, each half takes the other's
-DOWN of a newer attempt, goes down with its count cleared and joins the
-other's next attempt afresh. The restart without the clearing fails it
-too (copy ``hbl_training.rejoin_after_give_up``), because a half that gave
-up joins again and fails once more. Without the flag (copy
-``hbl_training.always_rejoin``) a half that gave up joins the peer's next
-attempt and fails again in the same way. This is the loop of a half whose
+attempts 0 and 8 and requests in one cycle, each half takes the other's
+DOWN of a newer attempt, goes down with its count cleared and takes the
+other's next attempt from down afresh. The restart without the clearing
+fails it too (copy ``hbl_training.rejoin_after_give_up``), because a half
+that gave up takes the peer's next attempt again and fails once more.
+Without the flag (copy ``hbl_training.always_rejoin``) a half that gave up
+takes the peer's next attempt from down and fails again in the same way.
+This is the loop of a half whose
 frames never check good in the form in which the peer's next attempt
 follows a failed step. In the form in which it follows the peer's run
 trigger, every good frame of the peer clears the ghost counts, so neither
@@ -1782,8 +1830,11 @@ four failed steps with five, and it was not run past that first error.
 From both halves down in attempts 0 and 2 and requests in one cycle, half
 A's pattern step of attempt 1 times out into attempt 2 while half B's DOWN
 of 2 can still be taken. Half A takes it as a DOWN of its own attempt,
-goes down with its flag set and its count cleared, and joins B's attempt 3
-with a fresh count. With requests in one cycle this cannot happen, because
+goes down with its flag set and its count cleared, and takes B's attempt 3
+from down with a fresh count. In the first error found, with one verifier
+thread as with two, B's TRAIN of 3 is lost, half A fails a step from down
+on B's PATTERN into attempt 4, and half B and then half A use up their
+retries. With requests in one cycle this cannot happen, because
 A's step began in the cycle of the request and times out no earlier than
 500 cycles later. With requests apart it needs half A to lose every DOWN
 copy of half B for a whole step and to time out within three cycles of B's
@@ -1792,6 +1843,38 @@ first on matching maps instead, in a run in which a half restarts on an
 old DOWN copy, and that run was not analysed further. A timer step or a
 request within three cycles of the peer's message change is therefore not
 checked with the rejoin, and the pair tests must cover it.
+
+The rejoin on a TRAIN alone left two down halves down after one lost
+message, which the copy ``hbl_training.no_fail_from_down`` shows. From
+both halves down in attempts 0 and 1, requests in one cycle start attempts
+1 and 2. Half A goes down on B's DOWN of 1, its own attempt, with its flag
+set. B's TRAIN of 2 is lost, and half A notes 2 from B's PATTERN and
+announces it, so half B goes down on a DOWN of its own attempt with its
+retries unused, and both requests are spent. With the failed step from
+down, half A starts attempt 3 on B's PATTERN instead, and half B joins it
+on A's TRAIN. The pair-test case of section 13.7 runs the fault with the
+requests apart.
+
+The run with one lost message runs at TRAIN_RETRIES = 2, because at 1 the
+requests themselves can use a half's retry, and the lost message then
+costs the step that takes the half down. From both halves down in attempts 7 and 15, a request
+on half A starts attempt 8, and a later request on half B starts attempt 0.
+Half B takes A's PATTERN of 8, which is newer than 0 at the distance of 8,
+and fails its step into attempt 9 with no message lost. Half A restarts
+after B's DOWN of 15 into attempt 0, A's TRAIN of 0 is lost, and half B
+fails on A's PATTERN of 0 with its retry used and gives up, as rule 11
+requires. Both halves end down. At TRAIN_RETRIES = 2 the run passes, so
+no case that it reaches ends down.
+
+Before the model cut a TRAIN copy whose sender moved on (section 13.3),
+the run with one lost message failed its liveness check on a loop of
+joins. From both halves down in attempts 3 and 11 and requests in one
+cycle, the halves restart after each other's DOWN into attempts 12 and 4,
+half B's TRAIN of 12 is lost, and half A fails its step into 13. The
+halves then join 4, 12 and 13 in turn without end, each newer than the one
+before modulo 16, and every join is taken on a TRAIN whose sender had left
+that attempt before the copy could have ended. The RTL abandons such a
+copy, so it cannot run this loop.
 
 14 Limits and known issues
 ==========================
