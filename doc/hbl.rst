@@ -1313,8 +1313,10 @@ and at any distance. The run ``hbl_training.one_loss`` is the same run with
 one lost message. A half may overwrite one copy that the peer has not taken,
 at any point of the run, whether it is the single TRAIN copy or a copy of a
 message that repeats, so any message of the handshake can be the lost one.
-It runs at TRAIN_RETRIES = 2 for the reason given in section 13.8. The
-model checks the following.
+It runs at TRAIN_RETRIES = 2 for the reason given in section 13.8. The run
+``hbl_training.one_loss_same`` keeps TRAIN_RETRIES = 1 and starts only from
+reset and from both halves down in one attempt with both flags clear, as
+after an active pair went down. The model checks the following.
 
 * Two active halves use matching maps: each transmitter uses the map that its
   peer's receiver computed.
@@ -1328,8 +1330,8 @@ model checks the following.
 * Every state from which no rule leads elsewhere has both halves active in
   one attempt or both down (deadlock check), and from every state such a
   state can be reached (liveness). In ``hbl_training.lossless`` and
-  ``hbl_training.one_loss`` only both halves active in one attempt count,
-  in both checks.
+  the two runs with one lost message only both halves active in one
+  attempt count, in both checks.
 * Between two retrain requests, error triggers or good frames the two
   halves fail at most 2(TRAIN_RETRIES + 1) steps in all, so the retries
   bound the attempts of a link that carries no frame. The runs reach this
@@ -1498,6 +1500,10 @@ run is limited to five minutes, and a run that reaches the limit fails.
    hbl_training.one_loss  2 maps, TRAIN_RETRIES = 2, one lost       484,026  31 s
                           message, no error triggers, two
                           requests per half, attempts mod 16
+   hbl_training.          2 maps, TRAIN_RETRIES = 1, one lost       154,972  11 s
+   one_loss_same          message, no error triggers, two
+                          requests per half, down start states
+                          in one attempt with flags clear
    =====================  ======================================  =========  ======
 
 The three copies that leave out a rule taken for speed, and the variant
@@ -1509,8 +1515,8 @@ In ``hbl_training.silent_down`` no half is ever down with its rejoin flag
 set, since only the peer's DOWN takes a half down without giving up, so
 its covers of a join and of a failed step from down are left out. No TRAIN
 is lost in ``hbl_training.lossless``, so it cannot reach a failed step from
-down and leaves that cover out. Only ``hbl_training.one_loss`` has the
-cover of a lost message. The table gives the runs of that target at a load
+down and leaves that cover out. Only the two runs with one lost message
+have its cover. The table gives the runs of that target at a load
 average of 2 to 3. The count of ``hbl_training.old_copy`` is the number of
 states explored up to its first error, which varies with thread timing.
 
@@ -1864,7 +1870,11 @@ and fails its step into attempt 9 with no message lost. Half A restarts
 after B's DOWN of 15 into attempt 0, A's TRAIN of 0 is lost, and half B
 fails on A's PATTERN of 0 with its retry used and gives up, as rule 11
 requires. Both halves end down. At TRAIN_RETRIES = 2 the run passes, so
-no case that it reaches ends down.
+no case that it reaches ends down. Start states with both halves down in
+one attempt, as after an active pair went down, leave the retry unused
+until the loss, and from them the run at TRAIN_RETRIES = 1 passes
+(``hbl_training.one_loss_same``, added after the table's run of ``make -C
+dv/murphi hbl`` and timed alone).
 
 Before the model cut a TRAIN copy whose sender moved on (section 13.3),
 the run with one lost message failed its liveness check on a loop of

@@ -28,7 +28,8 @@ HBL_PASS_RUNS := hbl_link.base \
                  hbl_training.base \
                  hbl_training.retries2 \
                  hbl_training.lossless \
-                 hbl_training.one_loss
+                 hbl_training.one_loss \
+                 hbl_training.one_loss_same
 
 # Copies without a rule that was taken for speed alone. They must pass, and
 # stay out of make model to keep it short.
@@ -150,6 +151,10 @@ config.lossless               := $(without_losses) $(NO_LOSS) \
                                  -e '/^cover "a down half failed/,/^$$/d'
 config.one_loss               := $(without_losses) $(call SET,LOST_MESSAGES,1) $(call SET,RETRIES,2)
 config.no_fail_from_down      := $(config.one_loss) $(call SET,FAIL_FROM_DOWN,false)
+config.one_loss_same          := $(without_losses) $(call SET,LOST_MESSAGES,1) \
+                                 $(call SET,START_FLAGS,false) \
+                                 -e 's/placed ? second : first)/first)/' \
+                                 -e '/^cover "both training with attempts exactly/,/^$$/d'
 config.no_rejoin              := $(config.lossless) $(call SET,JOIN_FROM_DOWN,false) \
                                  $(call SET,RESTART_ON_NEWER_DOWN,false) \
                                  $(call SET,FAIL_FROM_DOWN,false) \
