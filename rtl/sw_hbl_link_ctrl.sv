@@ -158,6 +158,14 @@ module sw_hbl_link_ctrl
   assign msg_older     = msg_valid_i && (attempt_ahead != '0) && !msg_ahead && !msg_wins_tie;
   assign msg_same      = msg_valid_i && (attempt_ahead == '0);
 
+  // A down half with the rejoin flag leaves down on this message. Without a
+  // retry to spend it only notes a kind other than TRAIN, as it would
+  // otherwise give up while already down.
+  logic rejoin_newer;
+  assign rejoin_newer = (state_q == LINK_DOWN) && rejoin_q && msg_newer
+                      && ((msg_i.kind == MSG_TRAIN)
+                          || ((msg_i.kind != MSG_DOWN) && (cfg_i.train_retries != '0)));
+
   // --------------------------------------------------------------------------
   // Next state
   // --------------------------------------------------------------------------
@@ -342,8 +350,9 @@ module sw_hbl_link_ctrl
       // A down half notes every newer attempt number and announces it at
       // once in a new DOWN copy, so a peer training in that attempt goes
       // down too. It leaves down on its own request, which starts the
-      // attempt after the newest seen, or with the rejoin flag on a newer
-      // TRAIN, which it joins like a training half.
+      // attempt after the newest seen. With the rejoin flag it takes a newer
+      // message other than DOWN as a training half does, because the
+      // peer's single TRAIN may have been lost.
       LINK_DOWN: begin
         if (msg_newer) begin
           attempt_d     = msg_i.attempt;
@@ -355,11 +364,16 @@ module sw_hbl_link_ctrl
           go_start      = 1'b1;
           request_start = 1'b1;
           new_training  = 1'b1;
-        end else if (rejoin_q && msg_newer && msg_i.kind == MSG_TRAIN) begin
-          go_start      = 1'b1;
-          start_attempt = msg_i.attempt;
-          start_aligned = 1'b1;
-          new_training  = 1'b1;
+        end else if (rejoin_newer) begin
+          new_training = 1'b1;
+          if (msg_i.kind == MSG_TRAIN) begin
+            go_start      = 1'b1;
+            start_attempt = msg_i.attempt;
+            start_aligned = 1'b1;
+          end else begin
+            go_fail      = 1'b1;
+            fail_attempt = msg_i.attempt;
+          end
         end
       end
 
@@ -714,9 +728,12 @@ module sw_hbl_link_ctrl
   `SW_ASSERT(active_steps,
              state_q == LINK_ACTIVE |=> state_q inside {LINK_ACTIVE, LINK_PATTERN, LINK_DOWN})
   `SW_ASSERT(down_steps, state_q == LINK_DOWN |=> state_q inside {LINK_DOWN, LINK_PATTERN})
-  `SW_ASSERT(down_needs_request_or_train,
-             state_q == LINK_DOWN && !retrain_req_i && !(rejoin_q && msg_newer && msg_i.kind == MSG_TRAIN)
-             |=> state_q == LINK_DOWN)
+  `SW_ASSERT(down_needs_request_or_rejoin,
+             state_q == LINK_DOWN && !retrain_req_i && !rejoin_newer |=> state_q == LINK_DOWN)
+  `SW_ASSERT(rejoin_without_train_fails,
+             rejoin_newer && msg_i.kind != MSG_TRAIN && !retrain_req_i
+             |=> train_fail_o && state_q == LINK_PATTERN)
+  `SW_ASSERT(down_event_only_on_entry, link_down_o |-> $past(state_q) != LINK_DOWN)
   `SW_ASSERT(rejoin_clear_while_active, active_o |-> !rejoin_q)
   `SW_ASSERT(giving_up_clears_rejoin, train_fail_o && link_down_o |-> !rejoin_q)
   `SW_ASSERT(retrain_only_from_active, retrain_o |-> $past(state_q) == LINK_ACTIVE)
@@ -756,8 +773,8 @@ module sw_hbl_link_ctrl
   `SW_COVER(retries_used_up, train_fail_o && link_down_o)
   `SW_COVER(no_good_frame_in_time, frame_timed_out)
   `SW_COVER(down_announces_newer, state_q == LINK_DOWN && msg_newer)
-  `SW_COVER(joined_from_down,
-            state_q == LINK_DOWN && rejoin_q && msg_newer && msg_i.kind == MSG_TRAIN && !retrain_req_i)
+  `SW_COVER(joined_from_down, rejoin_newer && msg_i.kind == MSG_TRAIN && !retrain_req_i)
+  `SW_COVER(failed_from_down, rejoin_newer && msg_i.kind != MSG_TRAIN && !retrain_req_i)
   `SW_COVER(restarted_on_newer_down, training && rejoin_q && msg_newer && msg_i.kind == MSG_DOWN)
 
 endmodule
