@@ -191,11 +191,14 @@ class Pair:
         self.states = [[], []]
         self.lane_bits = [[[] for _ in range(LANES)] for _ in range(2)]
         self.record_lanes = False
+        self.lane_first = None
         self.problems = []
         self.watchers = []
         self.bench_maps = [0, 0]
         self.bench_ok = [1, 1]
         self.bad = [0, 0]
+        self.drive = [0, 0]
+        self.drive_bit = [0, 0]
         self.peer_frames = [1, 1]
         self.frames_bad = [0, 0]
         self.settings = {
@@ -216,6 +219,8 @@ class Pair:
         dut.bench_map_i.value = self.bench_maps[0] | (self.bench_maps[1] << MAP_W)
         dut.bench_ok_i.value = self.bench_ok[0] | (self.bench_ok[1] << 1)
         dut.mgmt_bad_i.value = self.bad[0] | (self.bad[1] << LANES)
+        dut.mgmt_drive_i.value = self.drive[0] | (self.drive[1] << 1)
+        dut.mgmt_bit_i.value = self.drive_bit[0] | (self.drive_bit[1] << 1)
         dut.peer_frames_i.value = self.peer_frames[0] | (self.peer_frames[1] << 1)
         dut.frames_bad_i.value = self.frames_bad[0] | (self.frames_bad[1] << 1)
 
@@ -227,6 +232,51 @@ class Pair:
         """Corrupt the management lanes into a half (bit mask)."""
         self.bad[half] = lanes
         self.apply()
+
+    def deafen(self, halves):
+        """Hold the management lanes into the halves at zero instead of the peer's."""
+        for half in halves:
+            self.drive[half] = 1
+            self.drive_bit[half] = 0
+        self.apply()
+
+    def hear(self, halves):
+        for half in halves:
+            self.drive[half] = 0
+        self.apply()
+
+    async def send(self, halves, bits):
+        """Drives a message into the halves in place of the peer, then holds
+        their lanes at zero. Returns in the cycle in which they take it."""
+        for bit in bits:
+            for half in halves:
+                self.drive[half] = 1
+                self.drive_bit[half] = bit
+            self.apply()
+            last = self.cycle
+            await self.next_cycle()
+        for half in halves:
+            self.drive_bit[half] = 0
+        self.apply()
+        await self.cycles(last + MGMT_RX_LATENCY - self.cycle)
+        for half in halves:
+            assert int(self.dut.g_half[half].u_mgmt.msg_valid_o.value) == 1, "cycle %d: half %d took no message" % (self.cycle, half)
+        return self.cycle
+
+    def record(self):
+        """Restart the record of the management lanes that the halves send."""
+        self.lane_bits = [[[] for _ in range(LANES)] for _ in range(2)]
+        self.lane_first = None
+        self.record_lanes = True
+
+    def sent(self, half, after=0):
+        """Messages decoded from lane 0 of a half, first bit after the cycle given."""
+        return [m for m in decode_lane(self.lane_bits[half][0], self.lane_first) if m[0] > after]
+
+    def expect(self, condition, text):
+        """A check that lets the case go on, reported by finish."""
+        if not condition:
+            self.problems.append("cycle %d: %s" % (self.cycle, text))
 
     def set_map(self, half, word, ok=1):
         self.bench_maps[half] = word
@@ -288,6 +338,8 @@ class Pair:
                 if self.field("counting_o", half, 1) and self.field("crc_error_o", half, 1):
                     self.events.append((self.cycle, half, "counted_error"))
             if self.record_lanes:
+                if self.lane_first is None:
+                    self.lane_first = self.cycle
                 lanes = int(dut.mgmt_o.value)
                 for half in (A, B):
                     for lane in range(LANES):
@@ -360,6 +412,8 @@ class Pair:
             assert self.tx_map(half) == self.bench_maps[peer], "half %d transmit map differs from its peer's" % half
 
     def finish(self):
+        for problem in self.problems:
+            self.log.error(problem)
         assert not self.problems, "%d problems, first: %s" % (len(self.problems), self.problems[:3])
 
 
@@ -1188,6 +1242,262 @@ async def test_train_stale_map(dut):
     assert pair.attempt(A) == pair.attempt(B) == 1
     assert pair.rx_map(B) == second_b and pair.tx_map(A) == second_b
     pair.check_maps()
+    pair.finish()
+
+
+# -----------------------------------------------------------------------------
+# Down halves taking newer messages
+# -----------------------------------------------------------------------------
+# Kinds that a down half can take in place of a lost TRAIN
+IN_PLACE_OF_TRAIN = (KIND_PATTERN, KIND_MAP, KIND_READY, KIND_ACTIVE)
+KIND_NAMES = {
+    KIND_TRAIN: "TRAIN",
+    KIND_MAP: "MAP",
+    KIND_READY: "READY",
+    KIND_ACTIVE: "ACTIVE",
+    KIND_DOWN: "DOWN",
+    KIND_PATTERN: "PATTERN",
+}
+SHORT_TRAIN_LEN = 64
+SHORT_STEP_TIMEOUT = 600
+
+
+def message(pair, kind, attempt):
+    return encode(kind, attempt % 16, random_map(pair.rng) if kind in LONG_KINDS else None)
+
+
+async def short_training_pair(dut, name, retries):
+    pair = Pair(dut, name)
+    pair.bench_maps = [random_map(pair.rng), random_map(pair.rng)]
+    for half in (A, B):
+        pair.set("train_len", half, SHORT_TRAIN_LEN)
+        pair.set("step_timeout", half, SHORT_STEP_TIMEOUT)
+        pair.set("train_retries", half, retries)
+    await pair.start()
+    await pair.wait_for(pair.both_active, 3 * TRAIN_CYCLES_RESET, "both halves active")
+    return pair
+
+
+async def flagged_down(pair):
+    """Both halves down in one attempt with their rejoin flags set: requests on
+    both while each is deaf to the other, then a DOWN of the new attempt into
+    each. Both stay deaf."""
+    assert pair.both_active(), "the pair must start active"
+    attempt = (pair.attempt(A) + 1) % 16
+    pair.deafen((A, B))
+    mark = await pair.pulse("retrain_req_i", [A, B])
+    await pair.send((A, B), encode(KIND_DOWN, attempt))
+    await pair.cycles(1)
+    assert pair.both_down(), "states %d and %d" % (pair.state(A), pair.state(B))
+    for half in (A, B):
+        assert pair.attempt(half) == attempt
+        assert pair.count("link_down_o", half, mark) == 1 and pair.count("train_fail_o", half, mark) == 0
+    return attempt
+
+
+async def restore(pair):
+    """Both halves hear each other again, and requests on both bring them up."""
+    pair.hear((A, B))
+    await pair.wait_for(lambda: pair.both_active() or pair.both_down(), 4 * SHORT_STEP_TIMEOUT, "a settled pair")
+    if pair.both_down():
+        # Each notes the other's attempt, so the requests start the same one
+        await pair.cycles(2 * SHORT_LEN + 8)
+        await pair.pulse("retrain_req_i", [A, B])
+        await pair.wait_for(pair.both_active, 3 * TRAIN_CYCLES_RESET, "both halves active after the requests")
+
+
+def down_stays(pair, half, mark, attempt, take, label):
+    """Checks a down half that took a message in cycle take: it stayed down,
+    announced the attempt in DOWN and raised no event."""
+    pair.expect([s for c, s in pair.states[half] if c > mark] == [], "%s: half left down, %s" % (label, pair.states[half][-2:]))
+    pair.expect(pair.attempt(half) == attempt % 16, "%s: attempt %d, expected %d" % (label, pair.attempt(half), attempt % 16))
+    for name in ("retrain_o", "train_fail_o", "link_down_o"):
+        pair.expect(pair.count(name, half, mark) == 0, "%s: %s pulsed" % (label, name))
+    first = pair.sent(half, take)[:1]
+    expected = (take + FIRST_BIT_CYCLE, take + FIRST_BIT_CYCLE + SHORT_LEN - 1, KIND_DOWN, attempt % 16)
+    pair.expect(first and first[0][:4] == expected, "%s: first message %s, expected %s" % (label, first, expected))
+
+
+@cocotb.test()
+async def test_train_down_rejoin_other_kind(dut):
+    """A down half with its rejoin flag takes a newer PATTERN, MAP, READY or
+    ACTIVE in place of a lost TRAIN: the step fails at once and the half
+    starts the attempt after the message's with one retry counted. Either
+    the peer joins that attempt and both become active, or the half stays
+    deaf and its next failed step, with TRAIN_RETRIES = 1, takes it down."""
+    pair = await short_training_pair(dut, "down_rejoin_other_kind", 1)
+    shorter = TRAIN_LEN - SHORT_TRAIN_LEN
+    for index, kind in enumerate(IN_PLACE_OF_TRAIN):
+        for joined in (True, False):
+            label = "%s, %s" % (KIND_NAMES[kind], "peer joins" if joined else "peer deaf")
+            base = await flagged_down(pair)
+            newer = base + (1 + index if joined else 7 - index)
+            started = (newer + 1) % 16
+            pair.record()
+            mark = pair.cycle
+            if joined:
+                pair.hear([B])
+            take = await pair.send([A], message(pair, kind, newer))
+            if joined:
+                pair.hear([A])
+            await pair.cycles(1)
+
+            # Failed step and the attempt after the message's
+            fails = pair.count("train_fail_o", A, mark)
+            pair.expect(fails == 1, "%s: %d train_fail pulses" % (label, fails))
+            pair.expect(pair.state(A) == STATE_PATTERN, "%s: half A in state %d, expected the pattern step" % (label, pair.state(A)))
+            pair.expect(pair.attempt(A) == started, "%s: attempt %d, expected %d" % (label, pair.attempt(A), started))
+            pair.expect(pair.states[A][-1] == (take + 1, STATE_PATTERN), "%s: last state change %s" % (label, pair.states[A][-1]))
+            await pair.cycles(FIRST_BIT_CYCLE + SHORT_LEN)
+            first = pair.sent(A, take)[:1]
+            expected = (take + FIRST_BIT_CYCLE, take + FIRST_BIT_CYCLE + SHORT_LEN - 1, KIND_TRAIN, started)
+            pair.expect(first and first[0][:4] == expected, "%s: first message %s, expected %s" % (label, first, expected))
+
+            if joined:
+                # The peer joins on the half's TRAIN, and the half trains like a requester
+                await pair.wait_for(lambda: pair.both_active() or pair.both_down(), 3 * TRAIN_CYCLES_REQUESTER, label)
+                pair.expect(pair.both_active(), "%s: both halves down" % label)
+                if pair.both_active():
+                    pair.expect(pair.attempt(A) == started, "%s: active in attempt %d" % (label, pair.attempt(A)))
+                    after = pair.first_active(A, take) - take
+                    pair.expect(after == TRAIN_CYCLES_REQUESTER - shorter, "%s: active %d cycles after the take" % (label, after))
+                    cycles = pair.field("train_cycles_o", A, 16)
+                    pair.expect(cycles == TRAIN_CYCLES_REQUESTER - shorter, "%s: TRAIN_CYCLES %d" % (label, cycles))
+                    pair.check_maps()
+                fails = [pair.count("train_fail_o", half, mark) for half in (A, B)]
+                pair.expect(fails == [1, 0], "%s: train_fail pulses %s of the two halves" % (label, fails))
+            else:
+                # One retry already counted, so the next failed step is the last
+                await pair.wait_for(
+                    lambda: pair.state(A) != STATE_PATTERN or pair.count("train_fail_o", A, mark) > 1,
+                    2 * SHORT_STEP_TIMEOUT,
+                    label + ", end of the step",
+                )
+                await pair.cycles(FIRST_BIT_CYCLE + SHORT_LEN)
+                pair.expect(pair.state(A) == STATE_DOWN, "%s: half A in state %d after its next failed step" % (label, pair.state(A)))
+                pair.expect(pair.attempt(A) == started, "%s: down in attempt %d" % (label, pair.attempt(A)))
+                fails = pair.count("train_fail_o", A, mark)
+                downs = pair.count("link_down_o", A, mark)
+                pair.expect(fails == 2, "%s: %d train_fail pulses" % (label, fails))
+                pair.expect(downs == 1, "%s: %d link_down pulses" % (label, downs))
+                announced = [m[3] for m in pair.sent(A, take) if m[2] == KIND_DOWN]
+                pair.expect(announced[:1] == [started], "%s: DOWN copies of attempts %s" % (label, announced[:3]))
+            for half in (A, B):
+                pair.expect(pair.count("retrain_o", half, mark) == 0, "%s: retrain_o of half %d" % (label, half))
+            pair.record_lanes = False
+            await restore(pair)
+    pair.finish()
+
+
+@cocotb.test()
+async def test_train_down_rejoin_no_retries(dut):
+    """With TRAIN_RETRIES = 0 a down half with its rejoin flag that takes a
+    newer PATTERN, MAP, READY or ACTIVE gives up: train_fail and link_down
+    pulse, it stays down in the message's attempt and announces it, and its
+    flag is clear, so a later newer TRAIN is only noted."""
+    pair = await short_training_pair(dut, "down_rejoin_no_retries", 0)
+    for index, kind in enumerate(IN_PLACE_OF_TRAIN):
+        label = KIND_NAMES[kind]
+        base = await flagged_down(pair)
+        newer = base + 2 + index
+        pair.record()
+        mark = pair.cycle
+        take = await pair.send([A], message(pair, kind, newer))
+        await pair.cycles(FIRST_BIT_CYCLE + SHORT_LEN + 1)
+
+        # Last step failed: one pulse of each, in one cycle
+        fails = [c - take for c, h, name in pair.events if h == A and name == "train_fail_o" and c > mark]
+        downs = [c - take for c, h, name in pair.events if h == A and name == "link_down_o" and c > mark]
+        pair.expect(len(fails) == 1 and fails == downs, "%s: train_fail %s, link_down %s after the take" % (label, fails, downs))
+        pair.expect([s for c, s in pair.states[A] if c > mark] == [], "%s: half left down, %s" % (label, pair.states[A][-2:]))
+        pair.expect(pair.attempt(A) == newer % 16, "%s: attempt %d, expected %d" % (label, pair.attempt(A), newer % 16))
+        pair.expect(pair.count("retrain_o", A, mark) == 0, "%s: retrain_o" % label)
+        first = pair.sent(A, take)[:1]
+        expected = (take + FIRST_BIT_CYCLE, take + FIRST_BIT_CYCLE + SHORT_LEN - 1, KIND_DOWN, newer % 16)
+        pair.expect(first and first[0][:4] == expected, "%s: first message %s, expected %s" % (label, first, expected))
+
+        # Flag clear: a newer TRAIN is noted, not joined
+        mark = pair.cycle
+        take = await pair.send([A], encode(KIND_TRAIN, (newer + 1) % 16))
+        await pair.cycles(FIRST_BIT_CYCLE + SHORT_LEN + 1)
+        down_stays(pair, A, mark, newer + 1, take, label + ", later TRAIN")
+        pair.record_lanes = False
+        await restore(pair)
+    pair.finish()
+
+
+@cocotb.test()
+async def test_train_down_without_rejoin(dut):
+    """A down half that gave up, its rejoin flag clear, takes newer messages of
+    every kind: it stays down, notes each attempt and announces it in DOWN,
+    with no event."""
+    pair = await short_training_pair(dut, "down_without_rejoin", 0)
+    pair.deafen((A, B))
+    mark = await pair.pulse("retrain_req_i", [A, B])
+    await pair.wait_for(pair.both_down, 2 * SHORT_STEP_TIMEOUT, "both halves down")
+    for half in (A, B):
+        assert pair.count("train_fail_o", half, mark) == 1 and pair.count("link_down_o", half, mark) == 1
+
+    pair.record()
+    for kind in IN_PLACE_OF_TRAIN + (KIND_TRAIN,):
+        newer = pair.attempt(A) + 2
+        mark = pair.cycle
+        take = await pair.send([A], message(pair, kind, newer))
+        await pair.cycles(FIRST_BIT_CYCLE + SHORT_LEN + 1)
+        down_stays(pair, A, mark, newer, take, KIND_NAMES[kind])
+    pair.finish()
+
+
+@cocotb.test()
+async def test_train_down_rejoin_newer_down(dut):
+    """A down half with its rejoin flag takes a newer DOWN: noted and announced,
+    no event. The flag is kept, so a newer TRAIN after it is joined."""
+    pair = await short_training_pair(dut, "down_rejoin_newer_down", TRAIN_RETRIES)
+    base = await flagged_down(pair)
+    pair.record()
+    mark = pair.cycle
+    take = await pair.send([A], encode(KIND_DOWN, (base + 3) % 16))
+    await pair.cycles(FIRST_BIT_CYCLE + SHORT_LEN + 1)
+    down_stays(pair, A, mark, base + 3, take, "DOWN")
+
+    # Joins a newer TRAIN
+    mark = pair.cycle
+    take = await pair.send([A], encode(KIND_TRAIN, (base + 4) % 16))
+    await pair.cycles(FIRST_BIT_CYCLE + SHORT_LEN + 1)
+    pair.expect(pair.states[A][-1] == (take + 1, STATE_PATTERN), "TRAIN: last state change %s" % (pair.states[A][-1],))
+    pair.expect(pair.attempt(A) == (base + 4) % 16, "TRAIN: attempt %d" % pair.attempt(A))
+    for name in ("retrain_o", "train_fail_o", "link_down_o"):
+        pair.expect(pair.count(name, A, mark) == 0, "TRAIN: %s pulsed" % name)
+    first = pair.sent(A, take)[:1]
+    expected = (take + FIRST_BIT_CYCLE, take + FIRST_BIT_CYCLE + SHORT_LEN - 1, KIND_TRAIN, (base + 4) % 16)
+    pair.expect(first and first[0][:4] == expected, "TRAIN: first message after the take %s, expected %s" % (first, expected))
+    pair.finish()
+
+
+@cocotb.test()
+async def test_train_down_rejoin_request_wins(dut):
+    """A request in the cycle in which a down half with its rejoin flag takes a
+    newer PATTERN wins: the attempt after the PATTERN's starts with the
+    retries cleared, so with TRAIN_RETRIES = 1 the half fails two steps on
+    its own before it goes down."""
+    pair = await short_training_pair(dut, "down_rejoin_request_wins", 1)
+    base = await flagged_down(pair)
+    newer = (base + 3) % 16
+    mark = pair.cycle
+    take = await pair.send([A], encode(KIND_PATTERN, newer))
+    request = await pair.pulse("retrain_req_i", [A])
+    assert request == take
+    pair.expect(pair.states[A][-1] == (take + 1, STATE_PATTERN), "last state change %s" % (pair.states[A][-1],))
+    pair.expect(pair.attempt(A) == (newer + 1) % 16, "attempt %d, expected %d" % (pair.attempt(A), (newer + 1) % 16))
+    for name in ("retrain_o", "train_fail_o", "link_down_o"):
+        pair.expect(pair.count(name, A, mark) == 0, "%s pulsed on the request" % name)
+
+    # Deaf half: a retry, then down
+    await pair.wait_for(lambda: pair.state(A) == STATE_DOWN, 3 * SHORT_STEP_TIMEOUT, "half A down")
+    await pair.cycles(1)
+    pair.expect(pair.attempt(A) == (newer + 2) % 16, "down in attempt %d, expected %d" % (pair.attempt(A), (newer + 2) % 16))
+    pair.expect(pair.count("train_fail_o", A, mark) == 2, "%d train_fail pulses" % pair.count("train_fail_o", A, mark))
+    pair.expect(pair.count("link_down_o", A, mark) == 1, "%d link_down pulses" % pair.count("link_down_o", A, mark))
     pair.finish()
 
 

@@ -32,6 +32,10 @@ module sw_hbl_train_tb
     input  logic [            HALVES-1:0] bench_ok_i,
     // Management lanes into each half that are corrupted
     input  logic [ HALVES*MGMT_LANES-1:0] mgmt_bad_i,
+    // Management lanes into each half driven by the test instead of the
+    // peer, the same bit on all four
+    input  logic [            HALVES-1:0] mgmt_drive_i,
+    input  logic [            HALVES-1:0] mgmt_bit_i,
     // Observed
     output logic [ HALVES*MGMT_LANES-1:0] mgmt_o,
     output logic [          HALVES*3-1:0] state_o,
@@ -195,7 +199,7 @@ module sw_hbl_train_tb
     assign mgmt_o[half*MGMT_LANES+:MGMT_LANES] = lanes_out[half];
 
     // ------------------------------------------------------------------------
-    // Management lanes from the peer, each one corruptible
+    // Management lanes from the peer, each one corruptible, or from the test
     // ------------------------------------------------------------------------
     logic [MGMT_LANES-1:0][15:0] noise_q;
 
@@ -215,8 +219,8 @@ module sw_hbl_train_tb
     end
 
     for (genvar lane = 0; lane < MGMT_LANES; lane++) begin : g_lane
-      assign lanes_in[half][lane] = lanes_out[PEER][lane]
-          ^ (mgmt_bad_i[half*MGMT_LANES+lane] & noise_q[lane][0]);
+      assign lanes_in[half][lane] = mgmt_drive_i[half] ? mgmt_bit_i[half]
+          : lanes_out[PEER][lane] ^ (mgmt_bad_i[half*MGMT_LANES+lane] & noise_q[lane][0]);
     end
 
     // ------------------------------------------------------------------------
