@@ -1391,10 +1391,10 @@ async def test_train_down_rejoin_other_kind(dut):
 
 @cocotb.test()
 async def test_train_down_rejoin_no_retries(dut):
-    """With TRAIN_RETRIES = 0 a down half with its rejoin flag that takes a
-    newer PATTERN, MAP, READY or ACTIVE gives up: train_fail and link_down
-    pulse, it stays down in the message's attempt and announces it, and its
-    flag is clear, so a later newer TRAIN is only noted."""
+    """With TRAIN_RETRIES = 0 a down half with its rejoin flag has no retry to
+    count, so a newer PATTERN, MAP, READY or ACTIVE is only noted: it stays
+    down in the message's attempt, announces it and raises no event. Its flag
+    is kept, so a later newer TRAIN is joined."""
     pair = await short_training_pair(dut, "down_rejoin_no_retries", 0)
     for index, kind in enumerate(IN_PLACE_OF_TRAIN):
         label = KIND_NAMES[kind]
@@ -1404,23 +1404,22 @@ async def test_train_down_rejoin_no_retries(dut):
         mark = pair.cycle
         take = await pair.send([A], message(pair, kind, newer))
         await pair.cycles(FIRST_BIT_CYCLE + SHORT_LEN + 1)
+        down_stays(pair, A, mark, newer, take, label)
 
-        # Last step failed: one pulse of each, in one cycle
-        fails = [c - take for c, h, name in pair.events if h == A and name == "train_fail_o" and c > mark]
-        downs = [c - take for c, h, name in pair.events if h == A and name == "link_down_o" and c > mark]
-        pair.expect(len(fails) == 1 and fails == downs, "%s: train_fail %s, link_down %s after the take" % (label, fails, downs))
-        pair.expect([s for c, s in pair.states[A] if c > mark] == [], "%s: half left down, %s" % (label, pair.states[A][-2:]))
-        pair.expect(pair.attempt(A) == newer % 16, "%s: attempt %d, expected %d" % (label, pair.attempt(A), newer % 16))
-        pair.expect(pair.count("retrain_o", A, mark) == 0, "%s: retrain_o" % label)
-        first = pair.sent(A, take)[:1]
-        expected = (take + FIRST_BIT_CYCLE, take + FIRST_BIT_CYCLE + SHORT_LEN - 1, KIND_DOWN, newer % 16)
-        pair.expect(first and first[0][:4] == expected, "%s: first message %s, expected %s" % (label, first, expected))
-
-        # Flag clear: a newer TRAIN is noted, not joined
+        # Flag kept: a newer TRAIN is joined
         mark = pair.cycle
         take = await pair.send([A], encode(KIND_TRAIN, (newer + 1) % 16))
         await pair.cycles(FIRST_BIT_CYCLE + SHORT_LEN + 1)
-        down_stays(pair, A, mark, newer + 1, take, label + ", later TRAIN")
+        pair.expect(pair.states[A][-1] == (take + 1, STATE_PATTERN),
+                    "%s, later TRAIN: last state change %s" % (label, pair.states[A][-1],))
+        pair.expect(pair.attempt(A) == (newer + 1) % 16,
+                    "%s, later TRAIN: attempt %d" % (label, pair.attempt(A)))
+        for name in ("retrain_o", "train_fail_o", "link_down_o"):
+            pair.expect(pair.count(name, A, mark) == 0, "%s, later TRAIN: %s pulsed" % (label, name))
+        first = pair.sent(A, take)[:1]
+        expected = (take + FIRST_BIT_CYCLE, take + FIRST_BIT_CYCLE + SHORT_LEN - 1, KIND_TRAIN, (newer + 1) % 16)
+        pair.expect(first and first[0][:4] == expected,
+                    "%s, later TRAIN: first message %s, expected %s" % (label, first, expected))
         pair.record_lanes = False
         await restore(pair)
     pair.finish()
