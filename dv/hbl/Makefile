@@ -81,7 +81,11 @@ PAIR_RUNS := \
   rejoin_a_first_1000:sw_hbl_pair_tb:45 \
   rejoin_b_first_100:sw_hbl_pair_tb:46 \
   rejoin_b_first_1000:sw_hbl_pair_tb:47 \
-  lane_limit_lowered:sw_hbl_pair_tb:48
+  lane_limit_lowered:sw_hbl_pair_tb:48 \
+  lost_train_a_first_340:sw_hbl_pair_tb:49 \
+  lost_train_a_first_2360:sw_hbl_pair_tb:50 \
+  lost_train_b_first_340:sw_hbl_pair_tb:51 \
+  lost_train_b_first_2360:sw_hbl_pair_tb:52
 
 # Runs that fail against the datasheet and stay in as known issues, each with
 # a line in the known issues of the test plan

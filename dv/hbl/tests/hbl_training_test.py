@@ -6,11 +6,15 @@ import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from hbl_env import (CNT_LANES_REPAIRED, CNT_RETRAIN, CNT_TRAIN_FAIL, CTRL,
-                     IRQ_LINK_DOWN, IRQ_STATUS, LANE_ERR_LIMIT, STATUS,
-                     STATUS_DOWN, TRAIN_CYCLES, TRAIN_RETRIES, PairEnv,
-                     TestFailure, read_int)
-from hbl_lanes import (GROUP_PHYS, OPEN, PHYS_LANES, STUCK1, empty_map,
-                       expected_map, failed_lanes, map_lanes_repaired)
+                     IRQ_LINK_DOWN, IRQ_STATUS, LANE_ERR_LIMIT, RESET_VALUES,
+                     STATUS, STATUS_DOWN, STEP_TIMEOUT, TRAIN_CYCLES,
+                     TRAIN_LEN, TRAIN_RETRIES, PairEnv, TestFailure,
+                     read_int)
+from hbl_lanes import (GROUP_PHYS, MGMT_BASE, MGMT_LANES, MGMT_SYNC,
+                       MGMT_SYNC_W, MSG_TRAIN, OPEN, PHYS_LANES, SHORT_MSG_W,
+                       STUCK0, STUCK1, decode_message, empty_map,
+                       expected_map, failed_lanes, from_bits,
+                       map_lanes_repaired, message_bits)
 from hbl_pair_test import (ONE_SIDED_B_ACTIVE, TRAIN_CYCLES_BOTH,
                            TRAIN_CYCLES_LIMIT, TRAIN_CYCLES_REQUESTER,
                            check_maps,
@@ -188,8 +192,9 @@ JOIN_CYCLE    = 51
 JOINED_CYCLES = FIRST_ACTIVE - JOIN_CYCLE
 
 
-async def rejoin_case(dut, name, first, gap):
-    env = PairEnv(dut, name)
+async def down_pair(env):
+    """Both halves active, then both down in one attempt with their rejoin
+    flags clear, the faults removed and TRAIN_RETRIES back at its default."""
     await env.start()
     await env.wait_active()
     await env.cycles(20)
@@ -213,6 +218,10 @@ async def rejoin_case(dut, name, first, gap):
         if not status & STATUS_DOWN:
             raise TestFailure("%s not down after the faults were removed, STATUS 0x%x" % (side, status))
 
+
+async def rejoin_case(dut, name, first, gap):
+    env = PairEnv(dut, name)
+    await down_pair(env)
     second = "b" if first == "a" else "a"
     arrival = await requests(env, {first: 0, second: gap})
     if arrival[second] - arrival[first] != gap:
@@ -270,6 +279,252 @@ async def test_rejoin_b_first_100(dut):
 @cocotb.test()
 async def test_rejoin_b_first_1000(dut):
     await rejoin_case(dut, "rejoin_b_first_1000", "b", 1000)
+
+
+# -----------------------------------------------------------------------------
+# A lost TRAIN after requests on two down halves
+# -----------------------------------------------------------------------------
+# The later half's single TRAIN copy of its new attempt is lost toward the
+# first half by one bit error per management lane. Lanes 0 and 1 share bit 30,
+# so the vote takes lane 0's wrong value, and lanes 2 and 3 fail in bits 35
+# and 40. No lane and no voted copy checks good.
+LOSS_BITS         = {0: 30, 1: 30, 2: 35, 3: 40}
+LOSS_SLOT         = 3
+HEAD_BITS         = 29
+SYNC_KIND_W       = MGMT_SYNC_W + 3
+TRAIN_HEAD        = (MGMT_SYNC << 3) | MSG_TRAIN
+STATUS_DOWN_STATE = 5
+
+# The lost copy costs one failed step or one step time-out and the next
+# attempt. The attempt of the later request fails at the latest on a time-out
+# of its ready step, after a pattern step of at most TRAIN_LEN + 109 cycles
+# and a map step of at most 518 (datasheet, attempt numbers, time-outs and
+# retries). The next attempt then brings both halves up within the
+# specification's 2,000 cycles (datasheet, training time).
+LOSS_BOUND = (RESET_VALUES[TRAIN_LEN] + 109 + 518 + RESET_VALUES[STEP_TIMEOUT] +
+              TRAIN_CYCLES_LIMIT)
+
+
+def lane_bits(word):
+    return [(word >> lane) & 1 for lane in range(MGMT_LANES)]
+
+
+class TrainLoss:
+    """Finds the first TRAIN copy that starts on the link from cycle armed on,
+    corrupts it in LOSS_BITS, and checks every lane of both directions for
+    any other difference between the sent and the received value."""
+
+    def __init__(self, env, link, armed):
+        self.env = env
+        self.link = link
+        self.armed = armed
+        self.history = 0
+        self.start = None
+        self.attempt = None
+        self.expected = None
+        self.planned = set()
+        self.seen = set()
+        self.received = {}
+        self.copies = []
+        self.running = True
+
+    def step(self, env, link):
+        """Called at the falling edge, with the bit of the cycle on the lanes."""
+        sent = read_int(link.signal("tx_mgmt"), link.name + "_tx_mgmt")
+        if sent not in (0, (1 << MGMT_LANES) - 1):
+            env.error("%s: management lanes sent 0x%x, not one bit on all four" % (link.name, sent))
+        self.history = ((self.history << 1) | (sent & 1)) & ((1 << SHORT_MSG_W) - 1)
+        message = decode_message(self.history, SHORT_MSG_W)
+        if message is not None and message[0] == MSG_TRAIN:
+            self.copies.append((env.cycle - SHORT_MSG_W + 1, message[1]))
+
+        if self.start is None:
+            if env.cycle - SYNC_KIND_W + 1 >= self.armed and \
+                    self.history & ((1 << SYNC_KIND_W) - 1) == TRAIN_HEAD:
+                self.start = env.cycle - SYNC_KIND_W + 1
+                self.planned = {(self.start + bit, lane) for lane, bit in LOSS_BITS.items()}
+            return None
+
+        # Lane 0 takes a fault slot stuck at the inverse of bit 30 for that
+        # cycle alone, because the bond flips one lane per cycle directly
+        bit = env.cycle - self.start
+        if bit == HEAD_BITS - 1:
+            self.attempt = self.history & 0xF
+            self.expected = message_bits(MSG_TRAIN, self.attempt)
+            if self.history & ((1 << HEAD_BITS) - 1) != from_bits(self.expected[:HEAD_BITS]):
+                env.error("%s: TRAIN copy from cycle %d has the head 0x%x" % (
+                    link.name, self.start, self.history & ((1 << HEAD_BITS) - 1)))
+            if link.fault_writes:
+                env.error("%s: fault table busy, lane 0 cannot be corrupted in time" % link.name)
+            stuck = STUCK0 if self.expected[LOSS_BITS[0]] else STUCK1
+            cycle = read_int(link.signal("cycle"), link.name + "_cycle")
+            link.add_fault(LOSS_SLOT, MGMT_BASE, stuck, cycle + LOSS_BITS[0] - bit)
+            link.clear_fault(LOSS_SLOT)
+        if bit == SHORT_MSG_W - 1 and self.history != from_bits(self.expected):
+            env.error("%s: copy from cycle %d sent as 0x%x, not a whole TRAIN of attempt %d" % (
+                link.name, self.start, self.history, self.attempt))
+        for lane, position in LOSS_BITS.items():
+            if lane != 0 and bit == position:
+                return MGMT_BASE + lane
+        return None
+
+    async def monitor(self):
+        """Compares the lanes after the bond with those before it once every
+        directed flip of the cycle has reached them."""
+        env = self.env
+        while self.running:
+            await FallingEdge(env.dut.clk_i)
+            await Timer(1, unit="ns")
+            for link in env.links.values():
+                sent = read_int(link.signal("tx_mgmt"), link.name + "_tx_mgmt")
+                received = read_int(link.signal("rx_mgmt"), link.name + "_rx_mgmt")
+                data = read_int(link.signal("tx_data"), link.name + "_tx_data") ^ \
+                    read_int(link.signal("rx_data"), link.name + "_rx_data")
+                if data:
+                    env.error("%s: data lanes 0x%x corrupted" % (link.name, data))
+                if link is self.link:
+                    self.received[env.cycle] = received
+                    self.received.pop(env.cycle - 2 * SHORT_MSG_W, None)
+                for lane in range(MGMT_LANES):
+                    if (sent ^ received) >> lane & 1:
+                        if link is self.link and (env.cycle, lane) in self.planned:
+                            self.seen.add((env.cycle, lane))
+                        else:
+                            env.error("%s: management lane %d corrupted outside the plan" % (link.name, lane))
+
+    def check(self):
+        """The copy was corrupted in exactly the planned lanes and bits, and
+        neither a lane nor the voted stream holds a good copy."""
+        env = self.env
+        if self.start is None:
+            raise TestFailure("%s: no TRAIN copy from cycle %d" % (self.link.name, self.armed))
+        if self.seen != self.planned:
+            env.error("%s: bits corrupted %s, planned %s" % (
+                self.link.name, sorted((cycle - self.start, lane) for cycle, lane in self.seen),
+                sorted((cycle - self.start, lane) for cycle, lane in self.planned)))
+        cycles = range(self.start, self.start + SHORT_MSG_W)
+        if any(cycle not in self.received for cycle in cycles):
+            env.error("%s: the copy from cycle %d was not received whole" % (self.link.name, self.start))
+            return
+        streams = [[lane_bits(self.received[cycle])[lane] for cycle in cycles] for lane in range(MGMT_LANES)]
+        voted = []
+        for bit in range(SHORT_MSG_W):
+            ones = sum(stream[bit] for stream in streams)
+            voted.append(1 if ones > 2 else 0 if ones < 2 else streams[0][bit])
+        for what, stream in [("lane %d" % lane, streams[lane]) for lane in range(MGMT_LANES)] + \
+                [("the voted stream", voted)]:
+            if decode_message(from_bits(stream), SHORT_MSG_W) is not None:
+                env.error("%s: TRAIN copy from cycle %d checks good on %s" % (self.link.name, self.start, what))
+
+
+async def lost_train_case(dut, name, first, gap):
+    env = PairEnv(dut, name)
+    await down_pair(env)
+    second = "b" if first == "a" else "a"
+    before = {}
+    for side in "ab":
+        before[side] = (attempt_of(await env.read(side, STATUS)), await env.read(side, CNT_TRAIN_FAIL))
+    if before["a"][0] != before["b"][0]:
+        raise TestFailure("halves down in attempts %s" % before)
+    attempt = before["a"][0]
+
+    # Requests and the loss
+    setup = env.cycle + 2
+    arrival = {first: setup + 2, second: setup + gap + 2}
+    link = env.links[second + first]
+    loss = TrainLoss(env, link, arrival[second])
+    link.corrupt_blind = loss.step
+    monitor = cocotb.start_soon(loss.monitor())
+    writes = {side: cocotb.start_soon(write_by_hand(env, side, CTRL, 1, arrival[side] - 2)) for side in "ab"}
+    await writes[first]
+
+    # The first half is down again on the other's DOWN, with its flag set and
+    # no failed step, before the later request
+    await env.wait_until(lambda: env.cycle >= arrival[second] - 40, gap, "the cycle before the later request")
+    between = {}
+    for side in (first, second):
+        status = await env.read(side, STATUS)
+        between[side] = (status, await env.read(side, CNT_TRAIN_FAIL))
+        env.log.info("%s before the later request: STATUS 0x%x, CNT_TRAIN_FAIL %d", side, status, between[side][1])
+        if status & 0x7 != STATUS_DOWN_STATE or not status & STATUS_DOWN or \
+                attempt_of(status) != (attempt + 1) % 16:
+            raise TestFailure("%s STATUS 0x%x before the later request, down in attempt %d wanted" % (
+                side, status, (attempt + 1) % 16))
+        if between[side][1] != before[side][1]:
+            raise TestFailure("%s CNT_TRAIN_FAIL %d before the later request, %d before the first" % (
+                side, between[side][1], before[side][1]))
+    if not await env.read(first, IRQ_STATUS) & IRQ_LINK_DOWN:
+        raise TestFailure("%s did not go down again after its request" % first)
+    if env.cycle >= arrival[second] - 4:
+        raise TestFailure("reads before the later request ended in cycle %d" % env.cycle)
+    await writes[second]
+    env.log.info("requests reached %s in cycle %d and %s in cycle %d",
+                 first, arrival[first], second, arrival[second])
+
+    # The copy lost
+    await env.wait_until(lambda: loss.start is not None and env.cycle >= loss.start + SHORT_MSG_W + 1,
+                         200, "the TRAIN copy of %s" % second)
+    loss.check()
+    env.log.info("%s TRAIN of attempt %d on the lanes from cycle %d, %d cycles after its request",
+                 second, loss.attempt, loss.start, loss.start - arrival[second])
+    if loss.attempt != (attempt + 2) % 16:
+        env.error("%s TRAIN in attempt %d, attempt %d wanted" % (second, loss.attempt, (attempt + 2) % 16))
+    env.raise_errors()
+
+    # Both active in the attempt after the later request's
+    await env.wait_until(env.both_active, arrival[second] + LOSS_BOUND - env.cycle,
+                         "both halves active within %d cycles of the later request" % LOSS_BOUND)
+    await env.cycles(5)
+    attempts = []
+    failures = 0
+    for side in "ab":
+        edge = env.activity_edges(side)[-1] - arrival[second]
+        cycles = await env.read(side, TRAIN_CYCLES)
+        status = await env.read(side, STATUS)
+        failed = await env.read(side, CNT_TRAIN_FAIL) - between[side][1]
+        attempts.append(attempt_of(status))
+        failures += failed
+        env.log.info("%s active %d cycles after the later request in attempt %d, TRAIN_CYCLES %d, "
+                     "CNT_TRAIN_FAIL grew by %d", side, edge, attempt_of(status), cycles, failed)
+    if attempts != [(loss.attempt + 1) % 16] * 2:
+        env.error("halves active in attempts %s, both in %d wanted" % (attempts, (loss.attempt + 1) % 16))
+    if failures != 1:
+        env.error("CNT_TRAIN_FAIL of both halves grew by %d after the later request, 1 wanted" % failures)
+    train_copies = [start for start, number in loss.copies if number == loss.attempt]
+    if train_copies != [loss.start]:
+        env.error("%s sent TRAIN copies of attempt %d from cycles %s" % (second, loss.attempt, train_copies))
+    await check_maps(env, empty_map(), empty_map())
+
+    # Traffic both ways, with the link kept up
+    start_traffic(env, 400)
+    await env.drain(8000)
+    for side in "ab":
+        if env.activity_edges(side, rising=False)[-1] > env.activity_edges(side)[-1]:
+            env.error("%s left active after the link came up" % side)
+    loss.running = False
+    link.corrupt_blind = None
+    await monitor
+    env.raise_errors()
+
+
+@cocotb.test()
+async def test_lost_train_a_first_340(dut):
+    await lost_train_case(dut, "lost_train_a_first_340", "a", 340)
+
+
+@cocotb.test()
+async def test_lost_train_a_first_2360(dut):
+    await lost_train_case(dut, "lost_train_a_first_2360", "a", 2360)
+
+
+@cocotb.test()
+async def test_lost_train_b_first_340(dut):
+    await lost_train_case(dut, "lost_train_b_first_340", "b", 340)
+
+
+@cocotb.test()
+async def test_lost_train_b_first_2360(dut):
+    await lost_train_case(dut, "lost_train_b_first_2360", "b", 2360)
 
 
 # -----------------------------------------------------------------------------
