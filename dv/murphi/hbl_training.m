@@ -382,7 +382,8 @@ begin
   -- attempt follows the newest, so that a stale message of the peer cannot
   -- stop it. A half that was asked to train, and has neither been active
   -- nor given up since, takes a newer attempt as a training half does
-  -- instead, except a DOWN.
+  -- instead, except a DOWN, and with no retry to spend joins only on a
+  -- TRAIN.
   if r.state = DOWN then
     if newer(m.gen, r.gen) then
       if JOIN_FROM_DOWN & (r.rejoin | !JOIN_NEEDS_REQUEST) & m.kind = TRAIN then
@@ -391,7 +392,7 @@ begin
         joined := true;
         rejoined := true;
       elsif FAIL_FROM_DOWN & (r.rejoin | !JOIN_NEEDS_REQUEST)
-            & m.kind != DOWN_MSG then
+            & m.kind != DOWN_MSG & r.retries < RETRIES then
         assert m.kind != ACTIVE_MSG "peer active in an attempt never joined";
         failed := true;
         fail_after(r, m.gen);
