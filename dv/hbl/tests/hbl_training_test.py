@@ -304,6 +304,16 @@ STATUS_DOWN_STATE = 5
 LOSS_BOUND = (RESET_VALUES[TRAIN_LEN] + 109 + 518 + RESET_VALUES[STEP_TIMEOUT] +
               TRAIN_CYCLES_LIMIT)
 
+# The first half fails a step on the later half's first PATTERN copy and
+# trains as a requester from there, and the later half joins on the first
+# half's TRAIN 51 cycles later, counting from its request (datasheet,
+# training time)
+LOST_TAKE           = 98
+LOST_FIRST_ACTIVE   = LOST_TAKE + TRAIN_CYCLES_REQUESTER
+LOST_FIRST_CYCLES   = TRAIN_CYCLES_REQUESTER
+LOST_SECOND_ACTIVE  = LOST_TAKE + JOIN_CYCLE + JOINED_CYCLES
+LOST_SECOND_CYCLES  = LOST_SECOND_ACTIVE
+
 
 def lane_bits(word):
     return [(word >> lane) & 1 for lane in range(MGMT_LANES)]
@@ -477,6 +487,7 @@ async def lost_train_case(dut, name, first, gap):
     await env.cycles(5)
     attempts = []
     failures = 0
+    wanted = {first: (LOST_FIRST_ACTIVE, LOST_FIRST_CYCLES, 1), second: (LOST_SECOND_ACTIVE, LOST_SECOND_CYCLES, 0)}
     for side in "ab":
         edge = env.activity_edges(side)[-1] - arrival[second]
         cycles = await env.read(side, TRAIN_CYCLES)
@@ -486,6 +497,9 @@ async def lost_train_case(dut, name, first, gap):
         failures += failed
         env.log.info("%s active %d cycles after the later request in attempt %d, TRAIN_CYCLES %d, "
                      "CNT_TRAIN_FAIL grew by %d", side, edge, attempt_of(status), cycles, failed)
+        if (edge, cycles, failed) != wanted[side]:
+            env.error("%s active %d cycles after the later request with TRAIN_CYCLES %d and %d failed steps, "
+                      "datasheet %d, %d and %d" % ((side, edge, cycles, failed) + wanted[side]))
     if attempts != [(loss.attempt + 1) % 16] * 2:
         env.error("halves active in attempts %s, both in %d wanted" % (attempts, (loss.attempt + 1) % 16))
     if failures != 1:
