@@ -308,6 +308,14 @@ with the next attempt instead of going down (datasheet, section 13). The amended
 were reviewed from the requirements, the datasheet with the change and the
 amendment after their RTL had been written, which gave findings R20 to R23.
 
+A further change mends R20. A down half with its rejoin flag takes a newer
+message other than DOWN as a training half does, so that a PATTERN taken in
+place of a lost TRAIN fails a step and starts the next attempt (datasheet,
+section 8.4). The change was reviewed before its RTL from the requirements,
+the datasheet and the change, with cases worked message by message and in
+the datasheet's cycles, and with a small state search of the reviewer's own
+that is not the project's model. That review gave findings R24 to R31.
+
 .. table:: Findings of the link controller review
 
    ===  ========================================  ========  ============================================  ==============================
@@ -366,9 +374,12 @@ amendment after their RTL had been written, which gave findings R20 to R23.
    R19  The rejoin case's training time was       Low       1,552 and 1,862 cycles in section 8.7         test_train_requests_apart (make
         given as about 1,635 cycles                                                                       -C dv/unit test UNIT=hbltrain);
                                                                                                           pair tests rejoin_*
-   R20  One lost TRAIN toward a down half with    Medium    None. A down half leaves down only on a       Not covered (known issue)
-        the flag leaves both halves down with               TRAIN, and the model checks progress only
-        both requests spent                                 without lost messages
+   R20  One lost TRAIN toward a down half with    Medium    With the flag, a newer message other than     Pair tests lost_train_a_first_340,
+        the flag leaves both halves down with               TRAIN or DOWN fails a step and starts the     _2360, lost_train_b_first_340,
+        both requests spent                                 attempt after it while TRAIN_RETRIES is not   _2360 (make -C dv/hbl test);
+                                                            zero                                          training model runs one_loss
+                                                                                                          and one_loss_same, copy
+                                                                                                          no_fail_from_down
    R21  Whether a join from down keeps the        Low       Section 8.3 states that entering down         Training model (runs of make
         retry count read two ways                           clears the count, as the model checks         model)
    R22  Section 13 still stated the old down      Medium    Section 13 rewritten for the rejoin flag      Datasheet text
@@ -376,4 +387,29 @@ amendment after their RTL had been written, which gave findings R20 to R23.
    R23  With the peer down and flagged, the       Low       Section 8.4 states it; software reads         test_train_requests_apart (make
         first request brings the link up and                STATUS before the second request              -C dv/unit test UNIT=hbltrain)
         the second retrains it once more
+   R24  The failed step from down and progress    Medium    Rule in the training model, a run with one    Runs one_loss and one_loss_same,
+        with one lost message were not                      lost message, and a copy without the rule     copy no_fail_from_down (make
+        model-checked                                       that must deadlock                            model)
+   R25  At TRAIN_RETRIES = 1 two down halves      Low       None. Sections 13.8 and 14 state it. The      Runs one_loss (TRAIN_RETRIES 2)
+        whose numbers drifted 8 or 9 apart                  run with one loss uses TRAIN_RETRIES = 2,     and one_loss_same (make model)
+        spend the retry without a loss, so one              and at 1 starts from one attempt
+        lost copy then leaves both down
+   R26  With TRAIN_RETRIES = 0 a down half gave   Medium    At 0 the half only notes the message and      test_train_down_rejoin_no_retries
+        up again: a second LINK_DOWN, a failed              keeps its flag, with no event                 (make -C dv/unit test
+        step while not training, the flag lost                                                            UNIT=hbltrain); assertion
+                                                                                                          down_event_only_on_entry
+   R27  The events, the retry count and the       Low       Sections 8.3, 8.6 and 8.7 state them, and     test_train_down_rejoin_other_kind;
+        first counted cycle of a failed step                CNT_TRAIN_FAIL counts failed steps            pair tests lost_train_*
+        from down were not stated                                                                         (CNT_TRAIN_FAIL, TRAIN_CYCLES)
+   R28  No loop of failed steps without a         Note      Rule 12 of section 13.4 gives the argument,   Training model bound (make
+        request was found; the bound's                      and section 8.3 states the exception in the   model); a pair test with an old
+        exception kept its extent                           words of section 13.8                         copy was not written
+   R29  A newer MAP, READY or ACTIVE cannot       Low       Section 8.4 states that only PATTERN occurs.  test_train_down_rejoin_other_kind
+        reach a down half                                   One RTL branch serves every kind              drives each kind at the ports
+   R30  A request in the cycle of a newer         Low       Section 8.4: the message's number counts,     test_train_down_rejoin_request_wins
+        message was ambiguous                               and the request takes no other action on it   (make -C dv/unit test
+                                                                                                          UNIT=hbltrain)
+   R31  Sections 8, 10, 13 and 14, the review     Low       Edited                                        Datasheet text
+        record and the README still stated the
+        rejoin on TRAIN alone
    ===  ========================================  ========  ============================================  ==============================

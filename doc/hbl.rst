@@ -661,7 +661,9 @@ pulse's cycle.
 A half that joins a newer attempt on its TRAIN message aligns from that
 message. A half that misses TRAIN cannot check the peer's pattern, so a
 message of a newer attempt other than TRAIN, or PATTERN of its own attempt
-before TRAIN, fails the step at once (section 8.4).
+before TRAIN, fails the step at once. A down half with its rejoin flag does
+the same with a newer message while TRAIN_RETRIES is not zero (section
+8.4).
 
 8.3 Attempt numbers, time-outs and retries
 ------------------------------------------
@@ -689,15 +691,18 @@ fails a step in the same way, and leaves active STEP_TIMEOUT cycles after
 it became active. The retry count is cleared when a training starts from
 active on a trigger or a request, when a down half starts on a request, and
 when an active half takes its first good frame, and entering down clears
-it too, so a down half that joins an attempt on its rejoin flag (section
-8.4) starts with a cleared count. Becoming active does not clear it, because a peer that is
+it too. A down half that leaves down on its rejoin flag (section 8.4)
+therefore starts with a cleared count when it joins on a TRAIN, and with
+one retry counted when it fails a step on another kind of message. Becoming active does not clear it, because a peer that is
 still in its ready step can yet time out and start an attempt that the
 active half joins (section 13.8). A good frame shows that the peer is
 active, so it can no longer time out there. Joining an attempt leaves the
 count as it is. With these rules the two halves fail
 at most 2(TRAIN_RETRIES + 1) steps between two requests, triggers or good
-frames, and a pair whose pattern passes but whose frames never check good
-goes down.
+frames, except that one more step can fail when a half that has lost the
+peer's DOWN copies for a whole step times out within three cycles of the
+peer's request (section 13.8). A pair whose pattern passes but whose frames
+never check good goes down.
 
 8.4 Messages in each state
 --------------------------
@@ -742,8 +747,9 @@ flight and announces the number in a new DOWN copy. A peer that is training
 in that attempt then takes the DOWN as its own and goes down too, 103 cycles
 after its attempt started, instead of failing its steps one by one. A down
 half leaves down on its own software request, which starts the attempt
-after the newest it has seen, even when a TRAIN of a newer attempt is taken
-in the same cycle.
+after the newest it has seen, the number of a message taken in the same
+cycle included, and the request then takes no other action on that
+message.
 
 Every half also keeps a rejoin flag. The flag is set out of reset and by
 every software request that starts a training. It is cleared when the half
@@ -752,12 +758,20 @@ TRAIN_RETRIES retries already counted, the step of an active half that took
 no good frame in time included. A half that goes down on the peer's DOWN
 keeps its flag. The flag changes two rules.
 
-* A down half with the flag set that takes a TRAIN of a newer attempt joins
-  it exactly as a training half does. It starts that attempt, aligns its
-  window from the message and sends its own TRAIN of the attempt. The join
-  starts a new training, so TRAIN_CYCLES counts from the cycle of the join,
-  and it is no retrain, because the half was not active. Other newer
-  messages are only noted, as without the flag.
+* A down half with the flag set takes a message of a newer attempt other
+  than DOWN exactly as a training half does. On a TRAIN it joins: it starts
+  that attempt, aligns its window from the message and sends its own TRAIN
+  of the attempt. A PATTERN, MAP, READY or ACTIVE, taken when the peer's
+  TRAIN was lost, fails a step at once in the message's attempt, which
+  counts one retry on the count that entering down cleared, and the half
+  starts the attempt after the message's. In practice only PATTERN occurs,
+  because the peer sends MAP, READY and ACTIVE of an attempt only after it
+  took this half's TRAIN of that attempt. With TRAIN_RETRIES = 0 there is
+  no retry to count, and the half only notes such a message, as without
+  the flag, so that a down half never gives up again. Either start begins
+  a new training, so TRAIN_CYCLES counts from the cycle of the message, and
+  neither is a retrain, because the half was not active. A newer DOWN is
+  only noted, as without the flag.
 * A training half with the flag set that takes a DOWN of a newer attempt
   does not go down. It starts the attempt after the message's, with no
   failed step and no retry counted, and its TRAIN_CYCLES count runs on. A
@@ -766,7 +780,10 @@ keeps its flag. The flag changes two rules.
 Software therefore requests a retrain on both halves, in either order and
 at any time apart. When the first request finds the other half down, the
 first half goes down again on the other's DOWN with its flag still set, and
-it joins the attempt that the second request starts (section 8.7). Requests
+it joins the attempt that the second request starts (section 8.7). When the
+later half's TRAIN is lost toward it, the first half fails a step on the
+later half's PATTERN and starts the next attempt, which the later half
+joins on its TRAIN. Requests
 on two down halves whose DOWN copies are still on the lanes can each take
 the other's DOWN, which is newer than the half's new attempt when the
 numbers lie about 8 apart, and the second rule then keeps both training.
@@ -815,9 +832,10 @@ a one-cycle pulse.
    =================  ============================================  ======================
    ``retrain_o``      A training starts from active on a request,   CNT_RETRAIN
                       a trigger or a join
-   ``train_fail_o``   A step fails, the last one before down too,   CNT_TRAIN_FAIL
-                      or an active half takes no good frame in
-                      time
+   ``train_fail_o``   A step fails, the last one before down and    CNT_TRAIN_FAIL
+                      the step of a down half on its rejoin flag
+                      included, or an active half takes no good
+                      frame in time
    ``link_down_o``    The half goes down                            IRQ_STATUS.LINK_DOWN
    ``map_changed_o``  The half becomes active with a transmit or    IRQ_STATUS.MAP_CHANGED
                       receive map that differs from the one loaded
@@ -832,7 +850,8 @@ from its first cycle to the first cycle in which the half is active. The
 first cycle is the first cycle out of reset, the cycle in which
 CTRL.RETRAIN's request or an error trigger reaches the link controller
 (section 8.5), or, for a half that joins from active or from down, the cycle
-in which it takes the peer's TRAIN. The half is built with
+in which it takes the peer's TRAIN. For a down half that fails a step on
+its rejoin flag it is the cycle in which it takes the peer's message. The half is built with
 RX_DONE_LATENCY = 3, the lane test's latency of section 3.4, and the counts
 change one for one with it.
 
@@ -926,6 +945,18 @@ request, the first half is active in cycle 1,603 and the later half in
 cycle 1,862. A later request that comes before the first half has gone
 down is taken by the first half as the TRAIN of a newer attempt in its
 training.
+
+When the later half's single TRAIN copy is lost toward the first half, the
+first half takes the later half's first PATTERN copy in cycle 98 instead,
+fails a step and starts the next attempt, and the later half joins that
+attempt on the first half's TRAIN in cycle 149, from its pattern step.
+Counted from the later request, the later half is then active in cycle
+1,701 and the first half in cycle 1,960. TRAIN_CYCLES reads 1,701 on the
+later half and 1,862 on the first, whose count runs from its failed step,
+and only the first half's CNT_TRAIN_FAIL grows, by one. The pair tests
+lost_train_a_first_340 and lost_train_b_first_2360, with the requests 340
+and 2,360 cycles apart in both orders (``make -C dv/hbl test``), check
+these figures.
 
 With ERR_THRESHOLD k from 2 to 31 the window trigger comes first and half
 B's training starts in cycle k + 3. Half B still aligns its window from
@@ -1043,7 +1074,7 @@ reset to zero unless the table gives a reset value.
                                                          section 9
    0x0C4            CNT_REPLAY          RW      0        15:0 rewinds (nak or time-out)
    0x0C8            CNT_RETRAIN         RW      0        15:0 trainings started from active
-   0x0CC            CNT_TRAIN_FAIL      RW      0        15:0 failed training attempts
+   0x0CC            CNT_TRAIN_FAIL      RW      0        15:0 failed training steps
    0x0D0            CNT_SB_MISMATCH     RW      0        15:0 cycles with a sideband mismatch
                                                          counted by section 9
    0x0D4            CNT_LANES_REPAIRED  RW      0        15:0 failed lanes in every receive map
@@ -1420,16 +1451,18 @@ The models fix the following rules.
     leaves it as it is. A down half whose flag is set takes a message of a
     newer attempt other than DOWN exactly as a training half does. It
     joins the attempt on the peer's TRAIN, and any other kind fails a step
-    in the message's attempt. That step starts the attempt after the
-    message's while a retry remains, and otherwise takes the half down in
-    the message's attempt with its flag cleared. A training half whose
+    in the message's attempt, which starts the attempt after the message's.
+    With TRAIN_RETRIES = 0 the half has no retry to count and only notes
+    such a message, so a half that is down never gives up again. A training half whose
     flag is set and that takes a DOWN of a newer attempt starts the
     attempt after that one instead of going down, with no failed step and
     no retry counted, and a DOWN of its own attempt takes it down. A join
     or a failed step from down starts from the retry count that entering
     down cleared. This cannot hand out fresh counts without a request,
     because a half with the flag goes down only on a DOWN of its own
-    attempt, sent by a peer that is down itself. With these rules requests
+    attempt, sent by a peer that is down itself. That peer sends a newer
+    message again only after its own request, since the half, being down,
+    sends it nothing newer to take. With these rules requests
     on the two down halves bring the link up in either order and at any
     distance, also when one management message is lost while a retry
     remains for it, and a half that gave up, or whose activation ended
@@ -1516,7 +1549,7 @@ set, since only the peer's DOWN takes a half down without giving up, so
 its covers of a join and of a failed step from down are left out. No TRAIN
 is lost in ``hbl_training.lossless``, so it cannot reach a failed step from
 down and leaves that cover out. Only the two runs with one lost message
-have its cover. The table gives the runs of that target at a load
+have the cover of a lost message. The table gives the runs of that target at a load
 average of 2 to 3. The count of ``hbl_training.old_copy`` is the number of
 states explored up to its first error, which varies with thread timing.
 
@@ -1889,16 +1922,10 @@ copy, so it cannot run this loop.
 14 Limits and known issues
 ==========================
 
-A down half with its flag set joins only on a TRAIN. When the single TRAIN
-copy of the peer's attempt is lost, the down half notes the attempt from the
-PATTERN or MAP copies that follow and announces it, and the peer then goes
-down on its own attempt, so both halves end down with both software
-requests spent. The training model checks that the link comes up after
-requests on two down halves only without lost management messages (section
-13). The training model's variant in which a step or a request falls within
+The training model's variant in which a step or a request falls within
 three cycles of the peer's message change fails its bound of failed steps
-between requests by one (section 13.8). No other known issue of the link
-controller is open. The framing argument of
+between requests by one, which section 8.3 states (section 13.8). No other
+known issue of the link controller is open. The framing argument of
 section 8.1 covers the streams that a transmitter sends, without bit errors.
 In a stream with bit errors a window that does not start a whole copy can
 still pass every check. One such case is a copy cut one bit before its

@@ -164,9 +164,11 @@ announced at once in a new DOWN copy. A flag register holds the rejoin
 flag of the datasheet's section 8.4. It is set in reset and by a request
 that starts a training, and cleared on entering active and on a failed step
 that goes down. With the flag set, a newer TRAIN in the down state starts
-and aligns that attempt as in the pattern step, and a newer DOWN in a
-training step starts the attempt after it. A request in the same cycle as
-such a TRAIN wins. The retry count is cleared on entering down.
+and aligns that attempt as in the pattern step, a newer message of another
+kind but DOWN fails a step in the message's attempt when TRAIN_RETRIES is
+not zero, and a newer DOWN in a training step starts the attempt after it.
+A request in the same cycle as such a message wins. The retry count is
+cleared on entering down.
 
 2.3 Assertions
 --------------
@@ -184,8 +186,11 @@ management channel those of its own after them.
    pattern_steps, map_steps,         Only the transitions of the state table
    ready_steps, active_steps,
    down_steps
-   down_needs_request_or_train       DOWN is left only in the cycle after a request or,
-                                     with the rejoin flag, after a newer TRAIN
+   down_needs_request_or_rejoin      DOWN is left only in the cycle after a request or,
+                                     with the rejoin flag, after a newer message that
+                                     is no DOWN
+   rejoin_without_train_fails        With the flag, a newer kind other than TRAIN in
+                                     DOWN is a failed step into the pattern step
    rejoin_clear_while_active         The rejoin flag is clear while active
    giving_up_clears_rejoin           A failed step that goes down clears the flag
    retrain_only_from_active          ``retrain_o`` only for a training started from
@@ -209,6 +214,7 @@ management channel those of its own after them.
    window_idle_before_good_frame     No window count moves before the first good
                                      frame
    down_event_enters_down            ``link_down_o`` only on entering DOWN
+   down_event_only_on_entry          ``link_down_o`` never while already DOWN
    map_changed_on_active             ``map_changed_o`` only on entering ACTIVE
    msg_held_between_sends            (mgmt) ``msg_i`` changes only with ``send_i``
    index_in_copy,                    (mgmt) The bit index stays within its form
@@ -249,91 +255,105 @@ datasheet's section 8.7. The tests are listed below.
 
 .. table:: Training tests
 
-   ==================================  ===============================================================
-   Test                                Checks
-   ==================================  ===============================================================
-   test_train_clean                    Out of reset, both halves active in cycle 1,601, TRAIN_CYCLES,
-                                       one window each without misalignment, loaded maps, one resume
-                                       and one map change, then 3,000 quiet cycles
-   test_train_message_format           The lanes decoded by the test's own framing and CRC-16 check:
-                                       four equal lanes, TRAIN in cycles 2 to 48, back-to-back
-                                       copies, the order TRAIN, PATTERN, MAP, READY, ACTIVE, the first
-                                       bits in cycles 49, 1,084, 1,343 and 1,602, and the maps carried
-   test_train_pattern_alignment        Pattern start in cycle 56 and the peer's window in cycle 57
-   test_train_three_lanes_bad          Four sets of three bad lanes per direction: exact counts
-   test_train_single_lane_every_step   One bad lane per direction, moved at every state change, out
-                                       of reset and in a one-sided retrain: exact counts, no failure
-   test_train_moving_bad_lane          One bad lane per direction, moved every 37 cycles, so that no
-                                       lane holds a whole long copy: exact counts out of reset and on
-                                       requests on both halves, no failure, and messages taken from
-                                       the voted stream alone on both halves
-   test_train_lost_ready_loop          The loop of section 13.8: the half whose turn it is reaches
-                                       its ready step on the other's map and loses the other's ready,
-                                       sides changing each round. Both go down with at most
-                                       2(TRAIN_RETRIES + 1) failed steps and stay down, and requests
-                                       on both bring the link up in 1,601 cycles
-   test_train_lost_ready_once          Lanes into one half bad in its ready step once: active in
-                                       attempt 1, one failed step
-   test_train_both_start_at_once       Requests on both halves in one cycle: 1,601 cycles, attempt 1
-   test_train_software_retrain         One-sided requests from each side: 1,861 cycles for the
-                                       requester, 1,567 from the peer's run trigger 35 cycles after
-                                       the request, retrain events on both, map changes only when a
-                                       map changed
-   test_train_one_sided_gate           One-sided request with frames as the peer sends them: both
-                                       active once at 1,861 and 1,602 after the request, the peer's
-                                       training from cycle 35, one retrain and no failure each, 34
-                                       counted errors on the peer and none on the requester, then
-                                       100,000 cycles with no further event
-   test_train_ready_lost_briefly       Lanes into A bad from 220 to 120 cycles before the end of the
-                                       reset training: B active in cycle 1,601 on A's READY, A one
-                                       ACTIVE copy later (1,860) in the same attempt, with frames as
-                                       the peer sends them. No retrain, failure or counted error, then
-                                       20,000 quiet cycles
-   test_train_peer_frames_dead         Frames toward one half never good, TRAIN_RETRIES = 0: that
-                                       half fails STEP_TIMEOUT cycles after it became active and
-                                       goes down, its peer triggers and goes down on the announced
-                                       DOWN within 200 cycles, with no failed step of its own
-   test_train_attempts_half_apart      Attempt numbers eight apart after requests on one down half
-                                       that the other could not hear: a request on both brings both
-                                       active in the larger attempt
-   test_train_error_trigger            Threshold within a window with a CRC error and a mismatch in
-                                       one cycle counted once, errors spread over windows, 31 and 32
-                                       in a row, retrain three cycles after the deciding error
-   test_train_retries_exhausted        An unrepairable direction: TRAIN_RETRIES + 1 failures, both
-                                       down with their events. A request on the other half goes down
-                                       again on the peer's DOWN without a failed step, because the
-                                       peer went down on its own retries and cleared its rejoin flag.
-                                       Requests on both train in 1,601 cycles, TRAIN_RETRIES = 0
-   test_train_down_one_side            A half uses up its retries while its peer, which cannot hear
-                                       it, trains on its own run trigger, and the peer goes down on
-                                       the announced DOWN once the lanes recover. The half that gave
-                                       up never joins the peer's later attempts
-   test_train_requests_apart           Both halves down, then requests on the two halves 100 and
-                                       1,000 cycles apart in either order: the first half goes down
-                                       again and joins the second request's attempt from down, active
-                                       1,602 cycles after the second request (TRAIN_CYCLES 1,551),
-                                       the second half after 1,861, with no retrain or failed step
-   test_train_step_floors              STEP_TIMEOUT written 0 with TRAIN_LEN = 256 before requests on
-                                       two down halves 1,000 cycles apart: the joined pattern step and
-                                       the map and ready steps end within the floors of TRAIN_LEN + 120
-                                       and 530, with no failed step
-   test_train_requests_on_down_copies  Both halves down eight apart, requests on both in the cycle of
-                                       the last bit of a DOWN copy of half B: half A takes that DOWN
-                                       in its training and starts the attempt after it instead of
-                                       going down, and both become active in that attempt
-   test_train_no_copy_inside_map       Half B's receive map holds the groups that formed a false
-                                       TRAIN inside long messages in the earlier message format:
-                                       requests on both halves into attempts 1 to 9, the last with
-                                       TRAIN_RETRIES = 0, each active in 1,601 cycles
-   test_train_one_sided_threshold      One-sided requests with ERR_THRESHOLD 1 to 32 on the peer:
-                                       from 2 up the cycles of the default case (peer 1,602 and
-                                       requester 1,861 after the request), and at 1 the peer at 1,601
-                                       and the requester at 1,605
-   test_train_stale_map                The counterexample of section 13.7: the new map is used
-   test_train_random_disturbance       Ten rounds of random bad lanes, maps, failed windows and
-                                       requests, then clean lanes: the pair settles both active or
-                                       both down within the retry bound and stays so
-   ==================================  ===============================================================
+   ===================================  ===============================================================
+   Test                                 Checks
+   ===================================  ===============================================================
+   test_train_clean                     Out of reset, both halves active in cycle 1,601, TRAIN_CYCLES,
+                                        one window each without misalignment, loaded maps, one resume
+                                        and one map change, then 3,000 quiet cycles
+   test_train_message_format            The lanes decoded by the test's own framing and CRC-16 check:
+                                        four equal lanes, TRAIN in cycles 2 to 48, back-to-back
+                                        copies, the order TRAIN, PATTERN, MAP, READY, ACTIVE, the first
+                                        bits in cycles 49, 1,084, 1,343 and 1,602, and the maps carried
+   test_train_pattern_alignment         Pattern start in cycle 56 and the peer's window in cycle 57
+   test_train_three_lanes_bad           Four sets of three bad lanes per direction: exact counts
+   test_train_single_lane_every_step    One bad lane per direction, moved at every state change, out
+                                        of reset and in a one-sided retrain: exact counts, no failure
+   test_train_moving_bad_lane           One bad lane per direction, moved every 37 cycles, so that no
+                                        lane holds a whole long copy: exact counts out of reset and on
+                                        requests on both halves, no failure, and messages taken from
+                                        the voted stream alone on both halves
+   test_train_lost_ready_loop           The loop of section 13.8: the half whose turn it is reaches
+                                        its ready step on the other's map and loses the other's ready,
+                                        sides changing each round. Both go down with at most
+                                        2(TRAIN_RETRIES + 1) failed steps and stay down, and requests
+                                        on both bring the link up in 1,601 cycles
+   test_train_lost_ready_once           Lanes into one half bad in its ready step once: active in
+                                        attempt 1, one failed step
+   test_train_both_start_at_once        Requests on both halves in one cycle: 1,601 cycles, attempt 1
+   test_train_software_retrain          One-sided requests from each side: 1,861 cycles for the
+                                        requester, 1,567 from the peer's run trigger 35 cycles after
+                                        the request, retrain events on both, map changes only when a
+                                        map changed
+   test_train_one_sided_gate            One-sided request with frames as the peer sends them: both
+                                        active once at 1,861 and 1,602 after the request, the peer's
+                                        training from cycle 35, one retrain and no failure each, 34
+                                        counted errors on the peer and none on the requester, then
+                                        100,000 cycles with no further event
+   test_train_ready_lost_briefly        Lanes into A bad from 220 to 120 cycles before the end of the
+                                        reset training: B active in cycle 1,601 on A's READY, A one
+                                        ACTIVE copy later (1,860) in the same attempt, with frames as
+                                        the peer sends them. No retrain, failure or counted error, then
+                                        20,000 quiet cycles
+   test_train_peer_frames_dead          Frames toward one half never good, TRAIN_RETRIES = 0: that
+                                        half fails STEP_TIMEOUT cycles after it became active and
+                                        goes down, its peer triggers and goes down on the announced
+                                        DOWN within 200 cycles, with no failed step of its own
+   test_train_attempts_half_apart       Attempt numbers eight apart after requests on one down half
+                                        that the other could not hear: a request on both brings both
+                                        active in the larger attempt
+   test_train_error_trigger             Threshold within a window with a CRC error and a mismatch in
+                                        one cycle counted once, errors spread over windows, 31 and 32
+                                        in a row, retrain three cycles after the deciding error
+   test_train_retries_exhausted         An unrepairable direction: TRAIN_RETRIES + 1 failures, both
+                                        down with their events. A request on the other half goes down
+                                        again on the peer's DOWN without a failed step, because the
+                                        peer went down on its own retries and cleared its rejoin flag.
+                                        Requests on both train in 1,601 cycles, TRAIN_RETRIES = 0
+   test_train_down_one_side             A half uses up its retries while its peer, which cannot hear
+                                        it, trains on its own run trigger, and the peer goes down on
+                                        the announced DOWN once the lanes recover. The half that gave
+                                        up never joins the peer's later attempts
+   test_train_requests_apart            Both halves down, then requests on the two halves 100 and
+                                        1,000 cycles apart in either order: the first half goes down
+                                        again and joins the second request's attempt from down, active
+                                        1,602 cycles after the second request (TRAIN_CYCLES 1,551),
+                                        the second half after 1,861, with no retrain or failed step
+   test_train_step_floors               STEP_TIMEOUT written 0 with TRAIN_LEN = 256 before requests on
+                                        two down halves 1,000 cycles apart: the joined pattern step and
+                                        the map and ready steps end within the floors of TRAIN_LEN + 120
+                                        and 530, with no failed step
+   test_train_requests_on_down_copies   Both halves down eight apart, requests on both in the cycle of
+                                        the last bit of a DOWN copy of half B: half A takes that DOWN
+                                        in its training and starts the attempt after it instead of
+                                        going down, and both become active in that attempt
+   test_train_no_copy_inside_map        Half B's receive map holds the groups that formed a false
+                                        TRAIN inside long messages in the earlier message format:
+                                        requests on both halves into attempts 1 to 9, the last with
+                                        TRAIN_RETRIES = 0, each active in 1,601 cycles
+   test_train_down_rejoin_other_kind    The lanes into half A driven by the test: a down half with its
+                                        rejoin flag takes a newer PATTERN, MAP, READY or ACTIVE three
+                                        cycles after its last bit, fails one step, sends TRAIN of the
+                                        next attempt with no retrain, and either becomes active with
+                                        the peer (TRAIN_CYCLES from the take) or, with the peer deaf
+                                        and TRAIN_RETRIES = 1, goes down on its next failed step
+   test_train_down_rejoin_no_retries    As above with TRAIN_RETRIES = 0: the message is only noted and
+                                        announced in DOWN, no event, and a later newer TRAIN is joined
+   test_train_down_without_rejoin       A half that gave up notes newer messages of every kind,
+                                        TRAIN included, announces each in DOWN and raises no event
+   test_train_down_rejoin_newer_down    A newer DOWN into a flagged down half is noted and announced,
+                                        and a later newer TRAIN is joined
+   test_train_down_rejoin_request_wins  A request in the cycle of a newer PATTERN starts the attempt
+                                        after the PATTERN's with the retries cleared
+   test_train_one_sided_threshold       One-sided requests with ERR_THRESHOLD 1 to 32 on the peer:
+                                        from 2 up the cycles of the default case (peer 1,602 and
+                                        requester 1,861 after the request), and at 1 the peer at 1,601
+                                        and the requester at 1,605
+   test_train_stale_map                 The counterexample of section 13.7: the new map is used
+   test_train_random_disturbance        Ten rounds of random bad lanes, maps, failed windows and
+                                        requests, then clean lanes: the pair settles both active or
+                                        both down within the retry bound and stays so
+   ===================================  ===============================================================
 
 A copy of the link controller that clears the retry count on becoming active
 (the first form of rule 11 of the datasheet's section 13.4) was run by hand
