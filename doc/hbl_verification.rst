@@ -382,6 +382,23 @@ controller two cycles after its setup phase.
                                1,603 cycles after it, and TRAIN_CYCLES reads 1,862 at the later
                                half and, at the first, 1,552 when it joined from down or the
                                gap plus 1,603 when it joined during its own training.
+   lost_train_a_first_340,     Both halves down in one attempt as in the rejoin tests, with
+   lost_train_a_first_2360,    both rejoin flags clear. CTRL.RETRAIN on the named half, which
+   lost_train_b_first_340,     must be down again in the next attempt with LINK_DOWN set and
+   lost_train_b_first_2360     no failed step 40 cycles before the later request, and 340 or
+                               2,360 cycles later on the other. The later half's single TRAIN
+                               copy is found on its management lanes by its sync word and kind
+                               and lost toward the first half by one bit error per lane: lanes
+                               0 and 1 in message bit 30, lanes 2 and 3 in bits 35 and 40. A
+                               monitor of every lane of both directions before and after the
+                               bond checks that exactly these four errors occur, and that no
+                               lane and no voted copy checks good. Both halves must be active
+                               in the attempt after the later request's, the first 1,960 and
+                               the later 1,701 cycles after the later request with
+                               TRAIN_CYCLES of 1,862 and 1,701, the first half's
+                               CNT_TRAIN_FAIL one higher and the later half's unchanged, with
+                               empty maps, and 400 flits each way are delivered with both
+                               halves staying active.
    lane_limit_lowered          LANE_ERR_LIMIT 20 at B, a retrain requested on both halves in one
                                cycle, physical lane 75 (group 2, position 7) toward B inverted in
                                pattern cycles 8, 16, 24, 32 and 40, and LANE_ERR_LIMIT 3 written
@@ -449,9 +466,10 @@ pass under both simulators.
 The results below are those of one run of ``make -C dv/hbl test -j3`` under
 the team's simulator, on the fixed seed of each test, with the framed
 management messages and the rejoin flag of the datasheet's sections 8.1 and
-8.4. The run passed 79 cases (26 model self-tests, 5 bond model tests and
-48 pair tests) and failed none, in 25 min of wall-clock time on a shared
-machine. The figures were measured by the same target.
+8.4, the failed step of a down half on its flag included. The run passed 83
+cases (26 model self-tests, 5 bond model tests and 52 pair tests) and failed
+none, in 18.3 min of wall-clock time on a shared machine. The figures were
+measured by the same target.
 
 .. table:: Pair test results
 
@@ -524,6 +542,11 @@ machine. The figures were measured by the same target.
    rejoin_a_first_1000         Pass    As rejoin_a_first_100
    rejoin_b_first_100          Pass    As rejoin_a_first_100 with the halves swapped
    rejoin_b_first_1000         Pass    As rejoin_b_first_100
+   lost_train_a_first_340      Pass    A active 1,960 cycles after B's request (TRAIN_CYCLES
+                                       1,862, one failed step), B 1,701 (TRAIN_CYCLES 1,701)
+   lost_train_a_first_2360     Pass    As lost_train_a_first_340
+   lost_train_b_first_340      Pass    As lost_train_a_first_340 with the halves swapped
+   lost_train_b_first_2360     Pass    As lost_train_b_first_340
    lane_limit_lowered          Pass    Pattern cycle 0 toward B 56 cycles after the requests,
                                        five errors, lane 75 repaired, no assertion message
    ==========================  ======  =========================================================
