@@ -23,7 +23,7 @@ PARAMS_vert2          := -GSB_VERT_LEVELS=2
 include tools/flow.mk
 include syn/asap7.mk
 
-.PHONY: all ci lint elab test test-unit test-axi test-node test-hbl perf coverage formal synth synth-axi synth-hbl synth-hbl-pair pnr pnr-axi pnr-hbl pnr-top gls model mutants mutants-ci clean help
+.PHONY: all ci lint elab test test-unit test-axi test-node test-hbl perf coverage formal synth synth-node synth-axi synth-hbl synth-hbl-pair pnr pnr-axi pnr-hbl pnr-top gls model mutants mutants-ci clean help
 
 all: lint test elab
 
@@ -36,12 +36,14 @@ help:
 	@echo "make perf     node saturation, load sweep, Th_B saturation and AXI5 NI targets on 4x4x4"
 	@echo "make coverage line, branch and cover-point coverage under Verilator"
 	@echo "make formal   SymbiYosys proofs of the units at small sizes, then the link controller harness simulation"
-	@echo "make synth    synthesis and timing of the full-size node"
+	@echo "make synth    synthesis and timing of every block: the four targets below"
+	@echo "make synth-node synthesis and timing of the full-size node"
 	@echo "make synth-axi synthesis and timing of the AXI5 network interface"
 	@echo "make synth-hbl synthesis and timing of one link controller half"
 	@echo "make synth-hbl-pair synthesis and timing of a pair of halves between node units"
-	@echo "make pnr      layout unit by unit of the node and the AXI5 NI, summary, equivalence and"
-	@echo "              timing of the assembled units"
+	@echo "make pnr      layout of every block (the node and the AXI5 NI unit by unit, one link"
+	@echo "              controller half whole), summary, equivalence and timing of the"
+	@echo "              assembled units"
 	@echo "make pnr-axi  the same for the AXI5 network interface alone"
 	@echo "make pnr-hbl  the same for one link controller half"
 	@echo "make pnr-top  timing of the node and the AXI5 NI assembled from their routed units"
@@ -176,8 +178,12 @@ formal:
 	$(MAKE) -C dv/formal BUILD_DIR=$(BUILD)/formal
 
 # ----------------------------------------------------------------------------
-# Synthesis and timing of the full-size node
+# Synthesis and timing
 # ----------------------------------------------------------------------------
+# Every block at its default parameters. Each target fails on its own, and
+# make goes on to the others only under -k.
+synth: synth-node synth-axi synth-hbl synth-hbl-pair
+
 # $(call synth_sdc_check,TARGET,LOG): fails on a constraint that the log
 # reports as not applied, and on a log that cannot be read
 define synth_sdc_check
@@ -191,12 +197,12 @@ endef
 NODE_GROUPS := sensor code to synchronizers||temp_code_i*|
 NODE_MACROS := 0
 
-synth:
+synth-node:
 	@mkdir -p $(BUILD)/synth
 	SYNTH_PATH_GROUPS='$(NODE_GROUPS)' \
 	  $(SYNTH_RUN) sw_node $(NODE_FILES) syn/sw_node.sdc $(BUILD)/synth/sw_node $(ASAP7_SS_LIBS) \
 	  > $(BUILD)/synth/sw_node.log 2>&1 || { tail -20 $(BUILD)/synth/sw_node.log; exit 1; }
-	$(call synth_sdc_check,synth,$(BUILD)/synth/sw_node.log)
+	$(call synth_sdc_check,synth-node,$(BUILD)/synth/sw_node.log)
 	$(SYNTH_SUMMARY) --macros $(NODE_MACROS) --groups $(BUILD)/synth/sw_node \
 	  | tee $(BUILD)/synth/summary.txt
 
