@@ -27,11 +27,23 @@ export MACRO_PLACE_HALO     = 2 2
 export MACRO_PLACEMENT_TCL  = $(PNR_DIR)axi_macros.tcl
 
 # ----------------------------------------------------------------------------
+# Repair
+# ----------------------------------------------------------------------------
+# The units' inputs arrive 40 ps after a clock edge that reaches their
+# registers through a tree of up to 300 ps, so the hold repair pads thousands
+# of input paths, and the padding and the routed wires take setup slack after
+# the setup repair has run. Setup repair therefore aims 50 ps past zero. The
+# sign-off limit stays zero slack.
+export SETUP_SLACK_MARGIN   = 50
+
+# ----------------------------------------------------------------------------
 # Node port
 # ----------------------------------------------------------------------------
-# The node port is a multiplexer of about 1,200 cells between 2,166 port
-# bits, so its die is set by the pins, as for the crossbar.
+# The node port is a multiplexer of about 1,900 cells between 2,166 port
+# bits, so its die is set by the pins, as for the crossbar. Against the
+# 25 fF load at 10%, vias to pins along the die's edge broke the cut
+# spacing rule.
 ifeq ($(UNIT),axi_port)
-export CORE_UTILIZATION     = 10
+export CORE_UTILIZATION     = 6
 export PLACE_PINS_ARGS      = -min_distance 1 -min_distance_in_tracks
 endif

@@ -170,7 +170,7 @@ foreach port [concat [all_inputs] [all_outputs]] {
 # ----------------------------------------------------------------------------
 # Drive and load
 # ----------------------------------------------------------------------------
-# The assembled timing loads every wire between units with 25 fF, but these
-# units keep a small load. Laid out against 25 fF, the completer missed setup
-# and the node port's pins left router violations.
-set_load 2.0 [all_outputs]
+# An output drives a wire to another unit or to the interface's edge, which
+# the timing of the assembled interface takes as a lumped 25 fF, so the unit
+# is laid out against that load, as the node's units are.
+set_load 25.0 [all_outputs]
