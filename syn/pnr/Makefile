@@ -112,16 +112,20 @@ hbl: $(foreach unit,$(HBL_UNITS),$(PNR_BUILD)/$(unit)/equiv.done)
 # The units of a group read one copy of the sources for synthesis and for the
 # equivalence reference, so an edit made during the run cannot put units or
 # their proofs out of step.
-$(SOURCE_DIR_node)/copy.done: $(RTL_FILES_node)
-$(SOURCE_DIR_axi)/copy.done: $(RTL_FILES_axi)
-$(SOURCE_DIR_hbl)/copy.done: $(RTL_FILES_hbl)
+RTL_HEADERS := $(wildcard $(ROOT)/rtl/*.svh)
+$(SOURCE_DIR_node)/copy.done: $(RTL_FILES_node) $(ROOT)/$(FILE_LIST_node) $(RTL_HEADERS)
+$(SOURCE_DIR_axi)/copy.done: $(RTL_FILES_axi) $(ROOT)/$(FILE_LIST_axi) $(RTL_HEADERS)
+$(SOURCE_DIR_hbl)/copy.done: $(RTL_FILES_hbl) $(ROOT)/$(FILE_LIST_hbl) $(RTL_HEADERS)
 $(SOURCE_DIR_node)/copy.done $(SOURCE_DIR_axi)/copy.done $(SOURCE_DIR_hbl)/copy.done:
 	rm -rf $(@D) && mkdir -p $(@D)
 	cp -r $(ROOT)/rtl $(@D)/
 	touch $@
 
+# Commands and libraries that every step takes
+PNR_SETTINGS := $(ROOT)/tools/pnr.mk $(ROOT)/syn/asap7.mk
+
 # Synthesis of one unit
-$(PNR_BUILD)/%/synth.done: $$(unit_sources)/copy.done $$(PNR_SDC)
+$(PNR_BUILD)/%/synth.done: $$(unit_sources)/copy.done $$(PNR_SDC) $(PNR_SETTINGS)
 	rm -rf $(PNR_BUILD)/$*/synth && mkdir -p $(PNR_BUILD)/$*/synth
 	$(call pnr_synth,$(TOP_$*),$(PNR_BUILD)/$*/synth,$(unit_sources),$(unit_args))
 	touch $@
@@ -144,7 +148,7 @@ $(PNR_BUILD)/%/layout.done: $(PNR_BUILD)/%/synth.done $$(unit_config) $(PNR_DIR)
 	touch $@
 
 # Equivalence of the routed netlist to the RTL
-$(PNR_BUILD)/%/equiv.done: $(PNR_BUILD)/%/layout.done
+$(PNR_BUILD)/%/equiv.done: $(PNR_BUILD)/%/layout.done $(PNR_SETTINGS)
 	$(call pnr_equiv,$(TOP_$*),$(PNR_BUILD)/$*/equiv,$(call results_dir,$*)/6_final.v,$(PNR_BUILD)/$*/synth/stages,$(unit_sources),$(unit_args))
 	cp $(PNR_BUILD)/$*/equiv/result.txt $(PNR_BUILD)/$*/equivalence.txt
 	cp $(PNR_BUILD)/$*/equiv/boxes.txt $(PNR_BUILD)/$*/equivalence_boxes.txt
@@ -166,6 +170,12 @@ TOP_UNITS_node   := $(NODE_UNIT_LIST)
 TOP_UNITS_axi    := $(AXI_UNIT_LIST)
 TOP_LIBS_WC      := $(ASAP7_SS_LIBS)
 TOP_LIBS_BC      := $(ASAP7_FF_LIBS)
+
+# The block constraints leave the reset untimed, and the assembled timing
+# gives it the budget of the unit constraints
+TOP_RESET_MAX_node := 937.5
+TOP_RESET_MAX_axi  := 400
+TOP_RESET_MIN      := 40
 
 # Wires between units have no layout. Each net between units is given a
 # lumped load of 25 fF, about 145 um of signal wire at the platform's
@@ -194,7 +204,7 @@ $(TOP_WIRE_STAMP): FORCE
 # The parameters of each unit instance are compared with those at which the
 # unit was laid out, its defaults.
 $(PNR_BUILD)/top_%/netlist.done: $$(SOURCE_DIR_$$*)/copy.done $$(TOP_SDC_$$*) $(TOP_WIRE_SDC) \
-                                 $(TOP_WIRE_STAMP) $(PNR_DIR)/unit_params.py
+                                 $(TOP_WIRE_STAMP) $(PNR_DIR)/unit_params.py $(PNR_SETTINGS)
 	rm -rf $(@D) && mkdir -p $(@D)
 	export TOP_WIRE_LOAD=$(TOP_WIRE_LOAD) TOP_UNIT_MODULES="$(call top_unit_modules,$*)" && \
 	  $(call pnr_top_synth,$(TOP_DESIGN_$*),$(@D),$(SOURCE_DIR_$*),-f $(FILE_LIST_$*),$(call top_unit_modules,$*),$(TOP_SDC_$*) $(TOP_WIRE_SDC),$(ASAP7_SS_LIBS) $(MACRO_LIBS_$*))
@@ -214,6 +224,7 @@ $(PNR_BUILD)/top_%/$(1).done: $(PNR_BUILD)/top_%/netlist.done $(PNR_DIR)/top_tim
 	TOP_DESIGN=$$(TOP_DESIGN_$$*) TOP_NETLIST=$$(@D)/$$(TOP_DESIGN_$$*).v \
 	  TOP_SDC=$$(TOP_SDC_$$*) TOP_WIRE_SDC=$$(TOP_WIRE_SDC) TOP_CORNER=$(1) \
 	  TOP_WIRE_LOAD=$$(TOP_WIRE_LOAD) TOP_UNIT_MODULES="$$(call top_unit_modules,$$*)" \
+	  TOP_RESET_MAX=$$(TOP_RESET_MAX_$$*) TOP_RESET_MIN=$$(TOP_RESET_MIN) \
 	  TOP_LIBS="$$(TOP_LIBS_$(1)) $$(MACRO_LIBS_$$*)" TOP_UNITS="$$(call top_unit_args,$$*)" \
 	  TOP_REPORT=$$(@D)/$(1).txt $$(PNR_TIMING) $(PNR_DIR)/top_timing.tcl > $$(@D)/$(1).log 2>&1 \
 	  || { tail -20 $$(@D)/$(1).log; exit 1; }

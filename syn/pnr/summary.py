@@ -13,6 +13,8 @@ CHECKS = ("setup", "hold")
 NUMBER = r"-?\d+(?:\.\d+)?"
 # Timing gives a slack of this size or more, in ps, where no path is timed
 UNTIMED = 1e20
+# The stated clock, in ps
+PERIOD = 3125.0
 
 
 class ReportError(Exception):
@@ -40,7 +42,7 @@ def metric(path, key):
     if key not in metrics:
         raise ReportError(f"no metric {key} in {path}")
     value = metrics[key]
-    if isinstance(value, bool) or not isinstance(value, (int, float)):
+    if isinstance(value, bool) or not isinstance(value, (int, float)) or value != value:
         raise ReportError(f"metric {key} in {path} is not a number: {value!r}")
     return value
 
@@ -57,6 +59,10 @@ def unit_figures(build, unit):
     logs = flow / "logs" / "asap7" / unit / "base"
     unit_report = reports / "6_unit.rpt"
     text = read_file(unit_report)
+
+    period = float(field(text, rf"^period ({NUMBER})$", unit_report))
+    if period != PERIOD:
+        raise ReportError(f"clock period {period} ps in {unit_report}, not {PERIOD}")
 
     figures = {
         "cells": int(field(text, r"^cells (\d+)$", unit_report)),

@@ -8,6 +8,19 @@ import sys
 from pathlib import Path
 
 CHECKS = ("setup", "hold")
+# The stated clock, in ps
+PERIOD = 3125.0
+# Timing gives a slack of this size or more, in ps, where no path is timed
+UNTIMED = 1e20
+
+
+def slack_value(word):
+    # A slack printed as -0.0 is negative by less than the printed digit, so
+    # the sign of the text decides, and the value is kept below zero.
+    value = float(word)
+    if word.startswith("-") and value == 0:
+        value = -1e-3
+    return value
 
 
 class ReportError(Exception):
@@ -24,35 +37,46 @@ def read_corner(path):
     for line in lines:
         words = line.split()
         kind = words[0]
-        if kind in ("corner", "wire_load", "top_nets", "cells", "instances"):
+        if kind in ("corner", "period", "wire_load", "top_nets", "cells", "instances",
+                    "unannotated"):
             corner[kind] = words[1]
         elif kind == "insertion":
             unit, instances, pins = words[1], int(words[2]), int(words[3])
             median = None if words[6] == "-" else float(words[6])
             corner["insertion"][unit] = (instances, pins, median)
         elif kind == "pair":
-            check, source, sink, slack = words[1], words[2], words[3], float(words[4])
+            check, source, sink, slack = words[1], words[2], words[3], slack_value(words[4])
             corner["pairs"][(check, source, sink)] = (slack, words[5], words[6], words[7])
         elif kind == "path":
             corner["paths"].append({
-                "check": words[1], "slack": float(words[3]), "source": words[4],
+                "check": words[1], "slack": slack_value(words[3]), "source": words[4],
                 "sink": words[5], "start": words[6], "end": words[7], "through": words[8]})
         elif kind == "overall":
-            corner["overall"][words[1]] = float(words[2])
+            corner["overall"][words[1]] = slack_value(words[2])
         elif kind == "searched":
             corner["searched"][(words[1], words[2])] = int(words[3])
         elif kind == "end":
             pass
         else:
             raise ReportError(f"unknown line in {path}: {line}")
-    for key in ("corner", "wire_load", "cells", "instances"):
+    for key in ("corner", "period", "wire_load", "cells", "instances", "unannotated"):
         if key not in corner:
             raise ReportError(f"no {key} in {path}")
+    if float(corner["period"]) != PERIOD:
+        raise ReportError(f"clock period {corner['period']} ps in {path}, not {PERIOD}")
+    if corner["unannotated"] != "0":
+        raise ReportError(f"{corner['unannotated']} drivers without parasitics in {path}")
     for check in CHECKS:
         if check not in corner["overall"]:
             raise ReportError(f"no overall {check} slack in {path}")
+        value = corner["overall"][check]
+        if value != value or abs(value) >= UNTIMED:
+            raise ReportError(f"overall {check} slack {value} in {path}: no path timed")
     if not corner["searched"]:
         raise ReportError(f"no path search in {path}")
+    for (check, source), count in corner["searched"].items():
+        if count == 0:
+            raise ReportError(f"no {check} endpoint found from {source} in {path}")
     return corner
 
 
@@ -171,6 +195,12 @@ def main():
         print()
 
     # All paths
+    for name, corner in corners.items():
+        for check in CHECKS:
+            slack = corner["overall"][check]
+            if slack < 0:
+                problems.append(f"{check} slack {slack:.1f} ps at {name} over all paths "
+                                f"of the block")
     print("Worst slack of all paths of the block, inside units too, in ps:")
     print(table(["Check"] + corner_names,
                 [[check] + [f"{corners[name]['overall'][check]:.1f}" for name in corner_names]

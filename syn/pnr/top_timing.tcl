@@ -3,7 +3,7 @@
 # ============================================================================
 
 foreach name {TOP_DESIGN TOP_NETLIST TOP_SDC TOP_WIRE_SDC TOP_UNITS TOP_UNIT_MODULES
-              TOP_CORNER TOP_LIBS TOP_WIRE_LOAD TOP_REPORT} {
+              TOP_CORNER TOP_LIBS TOP_WIRE_LOAD TOP_REPORT TOP_RESET_MAX TOP_RESET_MIN} {
   if {![info exists ::env($name)]} {
     error "top_timing.tcl: $name is not set"
   }
@@ -50,6 +50,14 @@ foreach {unit module netlist spef} $::env(TOP_UNITS) {
 read_sdc $::env(TOP_SDC)
 set_propagated_clock [all_clocks]
 
+# The block's constraints leave the reset untimed, because its tree is built
+# only in layout. Every unit now holds its tree, so the reset is timed from
+# the port with the budget of the unit constraints, for recovery and removal.
+set reset_port [get_ports rst_ni]
+unset_path_exceptions -from $reset_port
+set_input_delay -clock [get_clocks clk] -max $::env(TOP_RESET_MAX) $reset_port
+set_input_delay -clock [get_clocks clk] -min $::env(TOP_RESET_MIN) $reset_port
+
 source $::env(TOP_WIRE_SDC)
 
 # ----------------------------------------------------------------------------
@@ -57,6 +65,7 @@ source $::env(TOP_WIRE_SDC)
 # ----------------------------------------------------------------------------
 set out [open $report w]
 puts $out "corner $corner"
+puts $out [format "period %.1f" [get_property [get_clocks clk] period]]
 puts $out "wire_load $wire_load"
 puts $out "top_nets [llength $wire_nets]"
 puts $out "cells [llength [get_cells -hierarchical *]]"
@@ -124,7 +133,43 @@ proc path_units {start_name options keep_file} {
 # ----------------------------------------------------------------------------
 # Parasitics
 # ----------------------------------------------------------------------------
-report_parasitic_annotation > [file rootname $report].annotation
+# Every driver inside a unit that has a load takes its wires from the unit's
+# layout. Drivers at unit pins are annotated in part, because the wires
+# between units have a lumped load alone, and unloaded adder outputs have none.
+set annotation_file [file rootname $report].annotation
+report_parasitic_annotation -report_unannotated > $annotation_file
+set channel [open $annotation_file]
+set annotation_lines [split [read $channel] "\n"]
+close $channel
+set section ""
+set unannotated 0
+foreach line $annotation_lines {
+  if {[regexp {^Found \d+ unannotated} $line]} {
+    set section none
+    continue
+  }
+  if {[regexp {^Found \d+ partially unannotated} $line]} {
+    set section partial
+    continue
+  }
+  set name [string trim $line]
+  if {$name eq "" || $section ne "none" || [lsearch -exact {ports top} [group_of $name]] >= 0} {
+    continue
+  }
+  if {$section eq ""} {
+    error "top_timing.tcl: unknown line in $annotation_file: $line"
+  }
+  set loads [get_pins -quiet -of_objects [get_nets -of_objects [get_pins $name]] \
+               -filter "direction==input"]
+  if {[llength $loads] > 0} {
+    puts "top_timing.tcl: driver $name has loads and no parasitics"
+    incr unannotated
+  }
+}
+if {$unannotated > 0} {
+  error "top_timing.tcl: $unannotated loaded drivers inside units have no parasitics"
+}
+puts $out "unannotated $unannotated"
 
 # ----------------------------------------------------------------------------
 # Clock insertion per unit

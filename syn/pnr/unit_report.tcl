@@ -12,8 +12,9 @@ proc report_line {file text} {
 }
 
 # ----------------------------------------------------------------------------
-# Worst slack per corner
+# Clock and worst slack per corner
 # ----------------------------------------------------------------------------
+report_line $report_file [format "period %.1f" [get_property [get_clocks clk] period]]
 foreach corner $::env(CORNERS) {
   foreach {check path} {setup max hold min} {
     set slack [worst_slack -$path -corner $corner]
