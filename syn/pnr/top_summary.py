@@ -74,8 +74,10 @@ def read_corner(path):
             raise ReportError(f"overall {check} slack {value} in {path}: no path timed")
     if not corner["searched"]:
         raise ReportError(f"no path search in {path}")
+    # A unit without registers starts no path of its own
     for (check, source), count in corner["searched"].items():
-        if count == 0:
+        registers = corner["insertion"].get(source, (0, 1, None))[1]
+        if count == 0 and registers > 0:
             raise ReportError(f"no {check} endpoint found from {source} in {path}")
     return corner
 
