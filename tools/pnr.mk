@@ -56,8 +56,11 @@ endef
 PNR_TIMING = $(PNR_LAYOUT_EXE) -exit
 
 # ----------------------------------------------------------------------------
-# Equivalence: $(call pnr_equiv,TOP,EQ_DIR,NETLIST,STAGES,SOURCE_DIR,SOURCE_ARGS)
+# Equivalence: $(call pnr_equiv,TOP,EQ_DIR,NETLIST,STAGES,SOURCE_DIR,SOURCE_ARGS,UNKNOWNS)
 # ----------------------------------------------------------------------------
+# A reference that leaves a value unknown is checked with that value free to
+# take any value (golden_x: dont_care) only where UNKNOWNS is allow, and
+# fails otherwise.
 # The checker refuses inputs in its working folder, so they are copied one
 # folder below it. Exit 0 alone is a proof; the result file records the code.
 # Macros of PNR_MACRO_LIBS stay cells of the reference. The checker compares
@@ -77,8 +80,11 @@ cp -r $(4) $(2)/in/stages
   echo "verilog_design2_top: '$(1)'"; \
   echo "liberty_files: [$(pnr_lib_list)]"; \
   echo "mode: replace"; \
-  if grep -qE '^(x|undriven|full_case|parallel_case)\b' $(2)/in/ref.found; then \
-    echo "golden_x: dont_care"; else echo "golden_x: free"; fi; \
+  if ! grep -qE '^(x|undriven|full_case|parallel_case)\b' $(2)/in/ref.found; then \
+    echo "golden_x: free"; \
+  elif [ "$(7)" = allow ]; then echo "golden_x: dont_care"; \
+  else grep -E '^(x|undriven|full_case|parallel_case)\b' $(2)/in/ref.found >&2; \
+    echo "$(1): the reference leaves values unknown" >&2; exit 1; fi; \
   echo "coarse_cells: true"; \
   echo "clock: ['clk_i']"; \
   echo "hints: ['in/stages']"; \
