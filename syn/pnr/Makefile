@@ -148,8 +148,14 @@ $(PNR_BUILD)/%/layout.done: $(PNR_BUILD)/%/synth.done $$(unit_config) $(PNR_DIR)
 	touch $@
 
 # Equivalence of the routed netlist to the RTL
+# The RAMs of a class buffer hold ten slots under four-bit slot numbers, and
+# a read past the tenth, which no state makes, leaves the value unknown in the
+# reference of the units below. Their check lets that value take any value.
+# Every other unit fails on an unknown value in its reference.
+PNR_EQ_UNKNOWNS := input_unit ni
+
 $(PNR_BUILD)/%/equiv.done: $(PNR_BUILD)/%/layout.done $(PNR_SETTINGS)
-	$(call pnr_equiv,$(TOP_$*),$(PNR_BUILD)/$*/equiv,$(call results_dir,$*)/6_final.v,$(PNR_BUILD)/$*/synth/stages,$(unit_sources),$(unit_args))
+	$(call pnr_equiv,$(TOP_$*),$(PNR_BUILD)/$*/equiv,$(call results_dir,$*)/6_final.v,$(PNR_BUILD)/$*/synth/stages,$(unit_sources),$(unit_args),$(if $(filter $*,$(PNR_EQ_UNKNOWNS)),allow,refuse))
 	cp $(PNR_BUILD)/$*/equiv/result.txt $(PNR_BUILD)/$*/equivalence.txt
 	cp $(PNR_BUILD)/$*/equiv/boxes.txt $(PNR_BUILD)/$*/equivalence_boxes.txt
 	touch $@
