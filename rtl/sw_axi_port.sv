@@ -174,7 +174,10 @@ module sw_axi_port
   assign owner         = use_cpl ? SRC_CPL : request_source;
   assign tx_valid      = out_of_reset_q && (locked_q ? valid[owner_q] : pick_valid);
   assign tx_fire       = tx_valid && node_tx_tready_i;
-  assign tx_done       = tx_fire && beat[owner].last;
+
+  // The last flag is taken from the two finalists, because an index by the
+  // owner leaves an unknown out-of-range value in the equivalence reference.
+  assign tx_done       = tx_fire && (use_cpl ? beat[SRC_CPL].last : request_beat.last);
 
   // --------------------------------------------------------------------------
   // Packet lock, turn and round-robin pointer
