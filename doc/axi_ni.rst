@@ -474,8 +474,8 @@ port delays below.
 
 The maximum output delay is the period less 100 ps of clock uncertainty and
 the node's 1,650 ps arrival. ``make synth-axi`` gives the path from the space
-to the beat a setup slack of +66.3 ps (``node_tx_space_i[1]`` to
-``node_tx_tdata_o[0]``). Synthesis times setup only, so the hold check of
+to the beat a setup slack of +68.1 ps (``node_tx_space_i[2]`` to
+``node_tx_tdata_o[196]``). Synthesis times setup only, so the hold check of
 the minimum delays is left to the layout (``make pnr-axi``).
 
 8.2 Ejection

@@ -751,29 +751,29 @@ under less load, the same gate-level mesh run took 283 s. A later run of
 gate-level checks on the final RTL, with their figures, are given in the
 README's results.
 
-The layout flow (``make pnr-axi``) was run on every unit of the final RTL.
-Every net was routed without a DRC violation, and every routed netlist was
-proved equivalent to its RTL. The results are listed below.
+The layout flow (``make pnr``, whose ``make pnr-axi`` step lays out the
+interface) was run on every unit of the final RTL, on a clean clone. Every
+net was routed without a DRC violation, and every routed netlist was proved
+equivalent to its RTL. The results are listed below.
 
-.. table:: Layout of the interface units (``make pnr-axi``), slack in ps
+.. table:: Layout of the interface units (``make pnr``), slack in ps
 
    ============  ======  ========  =======  ========  =======
    Unit          Cells   Setup WC  Hold WC  Setup BC  Hold BC
    ============  ======  ========  =======  ========  =======
-   axi_rd_path   24,086  +98.2     +48.6    +292.1    +11.5
-   axi_wr_path   33,923  +169.0    +53.5    +317.0    +13.0
-   axi_cpl       52,139  +30.4     +54.4    +267.1    +13.9
-   axi_port      1,905   +35.7     0.0      +94.7     0.0
-   axi_regs      1,217   +1200.7   +24.0    +1612.1   +15.3
+   axi_rd_path   23,871  +121.3    +44.9    +302.6    +10.1
+   axi_wr_path   33,797  +136.2    +54.6    +309.0    +14.0
+   axi_cpl       54,059  +16.8     +21.3    +249.2    +14.3
+   axi_port      1,956   +52.6     +0.6     +103.8    +0.6
+   axi_regs      1,218   +1194.5   +22.4    +1609.7   +14.6
    ============  ======  ========  =======  ========  =======
 
-The completer row was measured after the change that writes a tracker
-entry's fields in the cycle after its head. The run before that change
-failed setup at -17.6 ps at the worst corner, on the paths from
-``req_beat_i`` into the tracker entries, with about 660 ps of hold buffers on
-that input. No unit's equivalence check finds an undefined value of the
-reference any longer, so every check runs without treating undefined values
-as don't care.
+The units are laid out against the 25 fF load that the assembled timing
+puts on every wire between units. The interface assembled from these units
+meets setup with +62.5 ps at WC and +230.2 ps at BC, and hold with +21.0 ps
+and +10.1 ps. The synthesis tool reports no unknown value, undriven net or
+case directive in the reference of any of the five units, so every check
+runs with unknown values as values of their own.
 
 The regression row of the first table was measured before the first-cycle
 rule of section 4.2, before write_response_no_data and before the timing
@@ -942,12 +942,11 @@ The weaknesses below are known.
   any repair, and times no hold. Its margin on the injection outputs rests
   on the kept hierarchy of the node port's per-slice select. The synthesis
   figure of section 6 predates the last completer change.
-* The node port's layout has 0.0 ps of hold slack at both corners
-  (``make pnr-axi``), so it meets hold with no margin.
-* The completer's layout meets setup with 30.4 ps at the worst corner, the
-  least of the interface's units. Before its tracker entry fields were
-  written a cycle after the head, the paths from the node's request beat
-  into the entries failed at -17.6 ps.
+* The node port's layout has 0.6 ps of hold slack at both corners
+  (``make pnr``), so it meets hold with almost no margin.
+* The completer's layout meets setup with 16.8 ps at the worst corner, the
+  least of the interface's units, on the path from its response valid
+  register to its output.
 * The gate-level figures of section 6 come from a run before the finalist
   admission and the timing work, so they do not describe the final RTL.
 * The throughput targets are measured in one direction only, at one seed and

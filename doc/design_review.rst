@@ -215,8 +215,8 @@ showed a fault of the RTL, which already behaved as the corrected text says.
         disagreed on a path it does not touch,              delays of the space and the injection         not run on this rule at the
         and no minimum delay was given for the              outputs and the synthesis slack of the        review. On the final RTL every
         injection outputs                                   injection path (+1.4 ps). The worst path of   unit meets setup and hold
-                                                            the interface, -5.1 ps in the ejection into   (node port +35.7 ps setup WC,
-                                                            the completer, is a known weakness. After     0.0 ps hold at both corners)
+                                                            the interface, -5.1 ps in the ejection into   (node port +52.6 ps setup WC,
+                                                            the completer, is a known weakness. After     0.6 ps hold at both corners)
                                                             the later timing work, make synth-axi gave
                                                             +67.4 ps and TNS 0 before the last
                                                             completer change, and the injection path
